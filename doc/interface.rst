@@ -1,0 +1,800 @@
+Passau-LBIST interface specification
+=====================================
+
+Passau-LBIST tests one logic partition with scan. It loads 256 scan chains from a 64-bit
+pseudo-random pattern generator, which a tester can top up through eight channels, applies one
+at-speed launch and capture per pattern, and folds the unloaded responses into a 64-bit
+signature per interval. Everything that decides a pulse runs on ``i_clk`` (320 MHz). The test data
+register runs on ``i_tck`` (40 MHz).
+
+This document gives everything that can be seen at the ports and registers. Where it states a
+cycle, the design must meet that cycle exactly, and the reference model predicts it.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``HOLD_LATCH_EN``
+     - 1
+     - Enhanced-scan mode is available. At 0, hold update stays high and ES is refused.
+   * - ``DECOMP_EN``
+     - 1
+     - Channels are used. At 0, channel inputs are ignored, channel outputs and strobes are 0,
+       and top-up, channel scan-out and per-pattern masks are refused.
+   * - ``MASK_EN``
+     - 1
+     - Chains can be masked. At 0, no chain is masked, the static mask reads 0 and per-pattern
+       masks are refused.
+   * - ``SE_PIPE_STAGES``
+     - 2
+     - Flops between ``o_scan_en`` and the cells (1 to 4).
+   * - ``HU_PIPE_STAGES``
+     - 2
+     - Flops between ``o_hold_update`` and the cells (1 to 4).
+
+Fixed sizes: 256 chains, up to 256 cells per chain, four clock domains, eight channels, sixteen
+compactor outputs, a 64-bit generator and MISR, and a checkpoint table of 32 entries.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Functional and capture clock, 320 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Active-low reset of the ``i_clk`` side
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes; every register is written whole, so strobes are ignored
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection; ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - Low while the ``i_clk`` side is in reset, high otherwise (no wait states)
+   * - ``o_prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase
+   * - ``o_pslverr``
+     - out
+     - 1
+     - Error response, valid in the access phase
+   * - ``i_tck``, ``i_trst_n``
+     - in
+     - 1
+     - TAP clock and its active-low reset
+   * - ``i_tdr_select``, ``i_tdr_capture``, ``i_tdr_shift``, ``i_tdr_update``
+     - in
+     - 1
+     - TAP instruction select and the Capture-DR, Shift-DR and Update-DR states
+   * - ``i_tdi``, ``o_tdo``
+     - in, out
+     - 1
+     - Serial data
+   * - ``i_chan_in``
+     - in
+     - 8
+     - Tester scan-in channels
+   * - ``o_chan_in_strobe``
+     - out
+     - 1
+     - ``i_chan_in`` is sampled at the end of this cycle
+   * - ``o_chan_in_kind``
+     - out
+     - 2
+     - Kind of the sampled beat: 0 data, 1 mask, 2 seed, 3 none
+   * - ``o_chan_out``
+     - out
+     - 8
+     - Tester scan-out channels
+   * - ``o_chan_out_valid``
+     - out
+     - 1
+     - ``o_chan_out`` carries a beat in this cycle
+   * - ``o_chain_si``
+     - out
+     - 256
+     - Chain scan-ins
+   * - ``i_chain_so``
+     - in
+     - 256
+     - Chain scan-outs
+   * - ``o_scan_en``
+     - out
+     - 4
+     - Scan enable per domain, ``SE_PIPE_STAGES`` cycles ahead of the cells
+   * - ``o_hold_update``
+     - out
+     - 4
+     - Hold update per domain, ``HU_PIPE_STAGES`` cycles ahead of the cells
+   * - ``o_clk_gate_en``
+     - out
+     - 4
+     - Clock-gate enable per domain, straight from a flop
+   * - ``o_done``, ``o_pass``, ``o_fail``
+     - out
+     - 1
+     - Run finished, and its result
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, high while any enabled interrupt status bit is set
+   * - ``o_sig_valid``
+     - out
+     - 1
+     - One-cycle strobe of an interval signature
+   * - ``o_sig_index``
+     - out
+     - 5
+     - Interval index of the signature
+   * - ``o_sig_value``
+     - out
+     - 64
+     - Interval signature
+
+``o_clk_gate_en``, ``o_scan_en``, ``o_hold_update``, ``o_chain_si``, ``o_chan_out``, ``o_pready``
+and the status outputs are driven straight from flops. ``o_chan_in_strobe`` and ``o_chan_in_kind``
+are decoded from flops.
+
+Time base and cell-side signals
+-------------------------------
+
+Cycle *n* is the clock period that begins at rising edge *n* of ``i_clk``. A pulse of domain *d*
+in cycle *n* means ``o_clk_gate_en[d]`` is high in cycle *n*. The latch-based clock gate at the
+domain root turns it into one whole clock pulse, so the domain's flops take their inputs at edge
+*n* + 1.
+
+Scan enable and hold update reach the cells through the partition's distribution pipelines. The
+value at the cells in cycle *n* is
+
+* ``se_cell[d](n) = o_scan_en[d](n - SE_PIPE_STAGES)``
+* ``hu_cell[d](n) = o_hold_update[d](n - HU_PIPE_STAGES)``
+
+Both pipelines are reset with the block to the functional values. All rules below are stated at
+the cells. A pulse in cycle *n* with ``se_cell = 1`` is a shift. A pulse with ``se_cell = 0`` is a
+functional capture. The hold latch is transparent while ``hu_cell`` is high.
+
+Settle windows
+  ``SE_SETTLE`` and ``HU_SETTLE`` are 0 to 7. If ``se_cell[d]`` changes in cycle *n*
+  (``se_cell[d](n) != se_cell[d](n-1)``), domain *d* has no pulse in cycles *n* to
+  *n* + ``SE_SETTLE`` - 1. The same holds for ``hu_cell[d]`` and ``HU_SETTLE``. With a window of
+  0, a pulse may fall in the cycle of the change.
+
+Functional values
+  With test mode off and during reset: ``o_clk_gate_en`` high, ``se_cell`` low, ``hu_cell`` high.
+
+Test-mode idle values
+  With test mode on and no run in progress: ``o_clk_gate_en`` low, ``se_cell`` high,
+  ``hu_cell`` high.
+
+Spacing
+  Each domain has a capture spacing *P_d* of 1 to 4 cycles. Launch and capture are counted edge to
+  edge. A launch in cycle *l* takes effect at edge *l* + 1 and its capture pulse is in cycle
+  *l* + *P_d*, so the capture edge is *P_d* periods after the launch edge.
+
+Registers
+---------
+
+The APB slave has no wait states. A transfer whose access phase is in cycle *a* takes effect at the
+end of cycle *a*. Reads return the value in cycle *a*. Every register is 32 bits, written whole.
+Unlisted bits read 0 and ignore writes.
+
+Access types: RW read and write, RO read only, W1P write one to pulse (reads 0), W1C write one to
+clear. A write to an RO register or to an unmapped address, and a read of an unmapped address, gets
+PSLVERR with no effect and read data 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x504C4253
+     - Block identifier
+   * - 0x004
+     - ``CAPABILITY``
+     - RO
+     - build
+     - [0] ``HOLD_LATCH_EN``, [1] ``DECOMP_EN``, [2] ``MASK_EN``, [3] TDR present,
+       [11:8] ``SE_PIPE_STAGES``, [15:12] ``HU_PIPE_STAGES``, [19:16] number of domains (4),
+       [31:24] checkpoint depth (32)
+   * - 0x008
+     - ``CTRL``
+     - W1P
+     - 0
+     - [0] START, [1] ABORT, [2] APPLY. If several bits are set in one write, ABORT is taken and
+       the others are ignored.
+   * - 0x00C
+     - ``TEST_MODE``
+     - RW
+     - 0
+     - [0] test mode request
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE, [2] PASS, [3] FAIL, [4] ABORTED, [5] TM_ACTIVE, [6] TM_READY,
+       [7] APPLY_PENDING, [8] CHECKING
+   * - 0x014
+     - ``ERROR``
+     - RO
+     - 0
+     - [7:0] code of the last refused request (see Errors), cleared when IRQ_STATUS.ERROR is
+       cleared
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] DONE, [1] ERROR, [2] ABORTED, [3] INTERVAL
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS
+   * - 0x020
+     - ``CFG_MODE``
+     - RW staged
+     - 0x00000010
+     - [1:0] launch mode (0 LOC, 1 LOS, 2 ES, 3 reserved), [7:4] divider D, [8] stagger,
+       [9] per-pattern masks, [12] top-up, [13] channel scan-out, [14] compare,
+       [18:16] ``SE_SETTLE``, [22:20] ``HU_SETTLE``
+   * - 0x024
+     - ``CFG_DOMAIN``
+     - RW staged
+     - 0x0000000F
+     - [3:0] domain enables, [9:8] *P_0* - 1, [11:10] *P_1* - 1, [13:12] *P_2* - 1,
+       [15:14] *P_3* - 1
+   * - 0x028
+     - ``CFG_CHAIN``
+     - RW staged
+     - 0x00000100
+     - [8:0] chain length *L* (shifts per load, 1 to 256)
+   * - 0x02C
+     - ``CFG_PATTERNS``
+     - RW staged
+     - 0x00000001
+     - [23:0] pattern count *N* (at least 1)
+   * - 0x030
+     - ``CFG_INTERVAL``
+     - RW staged
+     - 0x00000200
+     - [15:0] interval length *IL* in patterns (at least 1)
+   * - 0x034, 0x038
+     - ``CFG_SEED_LO``, ``CFG_SEED_HI``
+     - RW staged
+     - 0x00000001, 0
+     - Generator seed, bits 31:0 and 63:32
+   * - 0x040 to 0x05C
+     - ``STATIC_MASK0`` to ``STATIC_MASK7``
+     - RW staged
+     - 0
+     - Word *i* masks chains 32 *i* to 32 *i* + 31 (bit *b* is chain 32 *i* + *b*). Reads 0 and
+       ignores writes without ``MASK_EN``.
+   * - 0x060, 0x064
+     - ``SIG_LO``, ``SIG_HI``
+     - RO
+     - 0
+     - Signature of the last closed interval. Reading SIG_LO copies bits 63:32 into the port's
+       holding register, which SIG_HI returns.
+   * - 0x068, 0x06C
+     - ``MISR_LO``, ``MISR_HI``
+     - RO
+     - 0
+     - Live MISR, read coherently in the same way
+   * - 0x070, 0x074
+     - ``CYCLES_LO``, ``CYCLES_HI``
+     - RO
+     - 0
+     - Run cycle counter, read coherently in the same way
+   * - 0x078
+     - ``PATTERN``
+     - RO
+     - 0
+     - [23:0] capture events finished in the current or last run
+   * - 0x07C
+     - ``RESULT``
+     - RO
+     - 0
+     - [5:0] failing interval count (saturates at 63), [12:8] first failing interval,
+       [15] first failing interval valid, [20:16] index of the last closed interval
+   * - 0x100 to 0x1FC
+     - ``CHECKPOINT``
+     - RW
+     - undefined
+     - Expected signature of interval *k*: bits 31:0 at 0x100 + 8 *k*, bits 63:32 at
+       0x104 + 8 *k*. A write while BUSY or CHECKING gets PSLVERR with no effect.
+
+Each port (APB and TDR) has its own holding register for each of SIG, MISR and CYCLES. A read of
+an ``_HI`` word returns the holding register, which is what the last read of the matching ``_LO``
+word on that port copied. The holding registers reset to 0.
+
+The checkpoint table is not reset. Software writes it before a run that compares.
+
+Configuration
+-------------
+
+The ``CFG_*`` and ``STATIC_MASK*`` registers form the staged configuration. Software writes them in
+any order. The block runs on an active copy:
+
+* START copies every staged field into the active copy.
+* APPLY copies the pattern-level fields at the next pattern boundary, all in one cycle.
+
+Run-level fields take effect only at START: chain length, pattern count, interval length, seed,
+top-up, channel scan-out and compare. Pattern-level fields: launch mode, divider, domain enables,
+spacings, settle windows, stagger, per-pattern masks and the static mask.
+
+While a START check runs (STATUS.CHECKING) or an APPLY is pending (STATUS.APPLY_PENDING), a write
+to any staged register gets PSLVERR, has no effect, and sets error ``CFG_LOCKED``. So a copy can
+never take a half-written configuration.
+
+START
+  A START write in cycle *a* starts the check. Run cycle 0 is cycle *a* + 1. CHECKING is set in
+  run cycles 0 to 2, and the result is known in run cycle 2. If START was refused, the run does not
+  begin. Otherwise the active copy is loaded at the end of run cycle 2 and BUSY is set from run
+  cycle 3. DONE, PASS, FAIL and ABORTED clear and ``o_done``, ``o_pass`` and ``o_fail`` fall in
+  run cycle 3.
+
+APPLY
+  An APPLY write in cycle *a* while BUSY checks the staged pattern-level fields together with the
+  active run-level fields. CHECKING is set in cycles *a* + 1 and *a* + 2, and the result is known
+  in cycle *a* + 3. If refused, the run goes on with the old configuration. Otherwise
+  APPLY_PENDING is set from cycle *a* + 3 until the copy. The copy is made at the end of the next
+  pattern boundary *K* with *K* >= *a* + 3 (see the run timeline), and APPLY_PENDING clears in
+  cycle *K* + 1. If the run ends first, APPLY_PENDING clears when BUSY clears and nothing is
+  copied. An APPLY while not BUSY has no effect.
+
+Errors
+  A refused START or APPLY latches its error code in ERROR and sets IRQ_STATUS.ERROR by cycle
+  *a* + 5. ``CFG_LOCKED`` is latched at the end of the refused access.
+
+Checks
+  The checks run in the order below and the first failing one gives the error code. At APPLY only
+  the pattern-level checks run (marked P), against the active run-level fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Refused when
+   * - 0x01
+     - ``START_BUSY``
+     - START while BUSY or CHECKING (the START is ignored; the run goes on)
+   * - 0x02
+     - ``START_NO_TM``
+     - START while STATUS.TM_READY is low
+   * - 0x03
+     - ``APPLY_PENDING``
+     - APPLY while an APPLY is pending (the second APPLY is ignored)
+   * - 0x04
+     - ``CFG_LOCKED``
+     - a staged register written while CHECKING or APPLY_PENDING (with PSLVERR)
+   * - 0x10
+     - ``MODE_INVALID`` (P)
+     - launch mode 3
+   * - 0x11
+     - ``NO_HOLD_LATCH`` (P)
+     - ES without ``HOLD_LATCH_EN``
+   * - 0x12
+     - ``NO_DECOMP`` (P)
+     - top-up, channel scan-out or per-pattern masks without ``DECOMP_EN``
+   * - 0x13
+     - ``NO_MASK`` (P)
+     - per-pattern masks without ``MASK_EN``
+   * - 0x14
+     - ``NOT_BUILT`` (P)
+     - a feature that this release does not provide (see the README's known issues)
+   * - 0x20
+     - ``DIVIDER`` (P)
+     - D = 0 or D > 8
+   * - 0x21
+     - ``CHAN_DIVIDER`` (P)
+     - D = 1 with top-up, channel scan-out or per-pattern masks
+   * - 0x22
+     - ``CHAIN_LEN``
+     - L = 0, L > 256, or L = 1 in LOS (P for the LOS part)
+   * - 0x23
+     - ``LEN_CHANNEL`` (P)
+     - L < 40 with per-pattern masks, or L < 8 with top-up
+   * - 0x24
+     - ``PATTERN_COUNT``
+     - N = 0
+   * - 0x25
+     - ``INTERVAL_LEN``
+     - IL = 0
+   * - 0x26
+     - ``INTERVAL_COUNT``
+     - N > 32 IL (more intervals than checkpoint entries)
+   * - 0x27
+     - ``DOMAIN_EMPTY`` (P)
+     - no domain enabled
+   * - 0x28
+     - ``SE_SETTLE`` (P)
+     - LOS with ``SE_SETTLE`` >= *P_d* for an enabled domain
+   * - 0x29
+     - ``HU_SETTLE`` (P)
+     - ES with ``HU_SETTLE`` >= *P_d* for an enabled domain
+   * - 0x2A
+     - ``OVERHEAD`` (P)
+     - per-pattern overhead above 12 cycles (see Overhead)
+
+Test mode
+---------
+
+Test mode is requested by ``TEST_MODE[0]``. Writing the bit in cycle *a* changes the request from
+cycle *a* + 1. The switch is carried out in sequence so that no pulse meets a pipeline or settle
+window. *S* is the larger of the active ``SE_SETTLE`` and ``HU_SETTLE`` and *Q* the larger of the
+two pipeline depths.
+
+Entry (idle, request 0 to 1)
+  ``o_clk_gate_en`` is low from cycle *a* + 2. ``o_scan_en`` rises in cycle *a* + 2, so
+  ``se_cell`` rises in cycle *a* + 2 + ``SE_PIPE_STAGES``. TM_ACTIVE is set from cycle *a* + 2.
+  TM_READY is set from cycle *a* + 2 + *Q* + *S*.
+
+Exit (idle, request 1 to 0)
+  TM_READY clears in cycle *a* + 2. ``o_scan_en`` falls in cycle *a* + 2 (hold update is already
+  high). ``o_clk_gate_en`` stays low until cycle *a* + 1 + *Q* + *S* and is high from cycle
+  *a* + 2 + *Q* + *S*, which is also when TM_ACTIVE clears.
+
+Exit while BUSY
+  Clearing the request while BUSY acts as an ABORT written in cycle *a*. When the run has ended
+  (BUSY low in cycle *y*), the exit sequence follows as if the request had been written in cycle
+  *y* - 2.
+
+Entry while an exit is in progress, or exit while an entry is in progress, waits for the current
+sequence to finish and then starts the opposite one. START is refused unless TM_READY is set.
+
+Run timeline
+------------
+
+A run is a prologue, *N* patterns and a final unload. Run cycle 0 is the cycle after the START
+access. *D* is the divider, *L* the chain length, *SE* and *HU* the settle windows and *P_d* the
+spacings, all of the pattern being run.
+
+Shift cycles
+  A load of *L* shifts takes *L* shift cycles of *D* clocks each. Shift *k* (0 to *L* - 1) of a
+  load that starts in cycle *s* has its pulse in cycle *s* + *k D*, the first clock of its shift
+  cycle. Every shift pulses all four domains, enabled or not. The cycle after the pulse is the
+  second clock of the shift cycle (it exists when *D* >= 2).
+
+Prologue
+  Run cycles 0 to 2 are the check. The generator is loaded with the seed at the end of run cycle 3.
+  In top-up mode the first channel seed arrives in run cycles 4 to 11. The first shift pulse of the
+  run is in run cycle *F*:
+
+  * *F* = 8 in pure BIST and *F* = 16 in top-up mode
+  * in ES mode, *F* is increased by *HU*, and ``hu_cell`` of every domain falls in cycle *F* - *HU*
+
+Launch-on-capture (LOC)
+  Load shifts at *s* + *k D* for *k* = 0 to *L* - 1. Let *t* be the last. ``se_cell`` of every
+  enabled domain falls in cycle *t* + 1. The capture window starts at *B* = *t* + max(*D*, 1 + *SE*).
+  Enabled domain *d* has its launch pulse in cycle *B* + *x_d* and its capture pulse in cycle
+  *B* + *x_d* + *P_d* (*x_d* from the placement below). ``se_cell`` of the enabled domains rises
+  in cycle *B* + *W*. The next load starts at *B* + *W* + *SE*. Hold update stays high.
+
+Launch-on-shift (LOS)
+  Normal shifts at *s* + *k D* for *k* = 0 to *L* - 2. The last shift of the load is the launch
+  and belongs to the capture window, which starts at *B* = *s* + (*L* - 1) *D*. Disabled domains
+  take their last shift in cycle *B*. Enabled domain *d* takes its last shift in cycle *B* + *x_d*
+  with ``se_cell`` still high, ``se_cell[d]`` falls in cycle *B* + *x_d* + 1 and the capture pulse
+  is in cycle *B* + *x_d* + *P_d*. ``se_cell`` of the enabled domains rises in cycle *B* + *W*.
+  The next load starts at *B* + max(*D*, *W* + *SE*). Hold update stays high. The chain scan-ins
+  hold the last slice through the window, and the data path takes the last unload slice in cycle
+  *B*, before any domain shifts.
+
+Enhanced scan (ES)
+  The V1 load shifts at *s* + *k D*, the last in *t1*. ``hu_cell`` of every domain is high in
+  cycle *t1* + 1 only (the V1 update). The V2 load starts at *v* = *t1* + max(*D*, 2 + *HU*) and its
+  last shift is *t*. ``se_cell`` of the enabled domains falls in cycle *t* + 1. The capture window
+  starts at *B* = *t* + max(*D*, 1 + *SE*). For enabled domain *d*, ``hu_cell[d]`` rises in cycle
+  *B* + *x_d* + 1 (the launch, at edge *B* + *x_d* + 1) and the capture pulse is in cycle
+  *B* + *x_d* + *P_d*. In cycle *B* + *W*, ``se_cell`` of the enabled domains rises and their
+  ``hu_cell`` falls. The next V1 load starts at *B* + *W* + max(*SE*, *HU*). ``hu_cell`` is low in
+  every shift cycle of the run. Disabled domains get the V1 update and never a launch or a capture
+  pulse. The V2 load shifts V1 out, and that unload is not compacted.
+
+Final unload
+  After the last pattern, one more load of *L* shifts at *s* + *k D*, the last in *t_f*. It
+  unloads the last response. In ES mode ``hu_cell`` of every domain rises in cycle *t_f* + 1.
+  The last interval signature is given in cycle *t_f* + 3. DONE, PASS or FAIL, ``o_done`` and
+  ``o_pass`` or ``o_fail`` are set, BUSY clears and IRQ_STATUS.DONE is set in run cycle
+  *t_f* + 6.
+
+Pattern boundary
+  The first cycle of a capture event, *K* = *t* + *D* where *t* is the last shift pulse before it
+  (in LOS, *K* = *B*), is the boundary between the pattern that owns the event and the next one.
+  A pending APPLY is copied at the end of *K*. The capture event in progress, with its settle
+  windows and the gap after it, belongs to the old pattern, and the next pattern's load runs on
+  the new fields. The unload of the old pattern's response is masked by the old pattern's masks.
+
+Run cycle counter
+  CYCLES reads the current run cycle while BUSY. It reads 3 in run cycle 3, counts every cycle and
+  stops in the cycle in which BUSY clears, holding that cycle's run cycle number. A refused START
+  leaves it unchanged.
+
+Domains are placed in the capture window as follows. With stagger off, *x_d* = 0 for every
+enabled domain. With stagger on, the enabled domains are placed one by one in order of descending
+spacing, ties to the lower domain index. Each takes the smallest *x* >= 0 for which both of its
+edges (*x* and *x* + *P_d*) are at least max(*P_d*, *P_e*) cycles away from both edges of every
+domain *e* already placed. The window length is *W* = max over enabled *d* of (*x_d* + *P_d*) + 1.
+
+Stagger keeps the edges of different domains apart by at least the longer of their two spacings,
+so a path between two domains always gets the time its functional constraint gives it. As an
+example, spacings 2, 1, 1, 1 on all four domains give *x* = 0, 4, 6, 8 and *W* = 10. Domain sets
+whose window does not fit the overhead limit are refused and must be tested in separate runs.
+With stagger off, all enabled domains launch together, so domains with unequal spacings must not
+share a path that is timed with more than the shorter spacing.
+
+Overhead
+  The overhead of a pattern is its length (first shift pulse of one load to the first shift pulse
+  of the next) minus its shift cycles (*L D*, or 2 *L D* in ES):
+
+  * LOC: max(0, 1 + *SE* - *D*) + *W* + *SE*
+  * LOS: max(0, *W* + *SE* - *D*)
+  * ES: max(0, 2 + *HU* - *D*) + max(0, 1 + *SE* - *D*) + *W* + max(*SE*, *HU*)
+
+  A configuration with an overhead above 12 is refused. For example, LOC at *D* = 1 with four
+  domains of spacing 1 and stagger on has *W* = 8. With *SE* = 2 its overhead is 2 + 8 + 2 = 12,
+  which is accepted. With *SE* = 3 it is 3 + 8 + 3 = 14, which is refused.
+
+Commit point and abort
+  An ABORT written in cycle *a* acts from cycle *x* = *a* + 2. The commit cycle *C* of a capture
+  event is the cycle in which its first launch-side change is issued: *B* - 1 in LOC and LOS (the
+  first launch pulse or last shift is in *B*), and *B* + 1 - ``HU_PIPE_STAGES`` in ES (the first
+  hold-update rise reaches the cells in *B* + 1).
+
+  * If *x* < *C* of the pattern in progress, or no capture event is ahead, there is no pulse of
+    any domain from cycle *x* + 1 on. ``o_scan_en`` and ``o_hold_update`` of every domain are
+    high from cycle *x* + 1. BUSY clears in cycle *y* = *x* + 1 + *Q* + *S*.
+  * If *x* >= *C*, the capture window finishes for every enabled domain. In cycle *B* + *W*,
+    ``se_cell`` and ``hu_cell`` of every domain are high, and BUSY clears in cycle
+    *y* = *B* + *W* + *S*. No further pulse follows.
+
+  In both cases ABORTED and IRQ_STATUS.ABORTED are set in cycle *y*, DONE, PASS and FAIL stay low,
+  no further signature is given, and PATTERN counts the finished windows. An ABORT while not BUSY
+  has no effect, including during the START check.
+
+Data path
+---------
+
+Generator
+  The generator state *G* is 64 bits. One step is
+
+  ``R(G)[0] = G[63]`` and ``R(G)[i] = G[i-1] xor (PRPG_POLY[i] and G[63])`` for *i* = 1 to 63,
+
+  with ``PRPG_POLY`` = x^64 + x^4 + x^3 + x + 1 (bit *i* is the coefficient of x^i). The constant
+  tables live in the package ``pl_lbist_tables_pkg``.
+
+Strobes
+  Strobe *j* = 0, 1, 2, ... counts the data-path steps of the run: one for every shift of every
+  load, including the final unload. In LOS the last shift of a load is one strobe, in cycle *B*,
+  whatever the domains do.
+
+Stimulus
+  Let *G_0* be the seed, xored with the prologue channel seed *CS_0* in top-up mode. For every
+  strobe *j*:
+
+  * *G'_j* = *G_j* xor *CS_p* if top-up is on and strobe *j* is the first shift of load
+    *p* >= 1, else *G'_j* = *G_j*
+  * slice *j* for chain *c* is ``G'_j[a_c] xor G'_j[b_c] xor G'_j[c_c]`` with the three taps of
+    chain *c* in ``PS_TAPS``
+  * *G_{j+1}* = R(*G'_j*) xor INJ(*c_{j-2}*), where *c_m* is the data beat of strobe *m* (0 for
+    *m* < 0 and in pure BIST) and INJ puts channel bit *i* on generator bit ``INJECT_POS[i]``
+
+  ``o_chain_si`` shows slice *j* in the cycle of strobe *j* and holds it until the next strobe.
+  The load numbering *p* counts every load of the run, V1 and V2 loads separately and the final
+  unload last.
+
+Chains
+  Cell 0 of a chain is at its scan-in. After a load of *L* shifts, cell *i* holds the slice of
+  shift *L* - 1 - *i*. Chains can be shorter than *L*.
+
+Unload and masks
+  ``i_chain_so`` is sampled in the cycle of every strobe. The unload of load *p* carries the
+  response captured before it. It is compacted for every load except the first load of the run
+  and the V2 loads of ES. A chain is masked in an unload if it is set in the mask in force at the
+  capture of that response: the active static mask at the capture, ORed with the per-pattern mask
+  loaded with that pattern. A masked chain contributes 0.
+
+Compactor
+  Output *o* (0 to 15) of strobe *j* is the XOR of the unmasked scan-outs of the chains whose
+  ``COMPACT_COLS`` column has bit *o* set. Every column has weight 3 and all 256 are distinct, so
+  one, two or any odd number of wrong unmasked chains in one strobe change at least one output.
+
+MISR
+  The MISR is 64 bits, zero at run start and after each interval signature. For every compacted
+  strobe, *M* becomes ``R_M(M) xor spread(y)``, where ``R_M`` is the step above with
+  ``MISR_POLY`` = x^64 + x^63 + x^61 + x^60 + 1 and ``spread(y)`` puts compactor output *o* on
+  bit 4 *o*.
+
+Intervals
+  Interval *k* holds the responses of patterns *k IL* to *k IL* + *IL* - 1. Its signature is the
+  MISR after the last compacted strobe of the load that unloads its last response. If the last
+  interval is short (*N* is not a multiple of *IL*), it is closed by the final unload. For a close
+  whose last strobe is in cycle *t*, ``o_sig_valid`` is high in cycle *t* + 3 with
+  ``o_sig_index`` = *k* and ``o_sig_value`` = the signature, SIG reads it from cycle *t* + 4, and
+  the MISR restarts from 0 for the next compacted strobe. IRQ_STATUS.INTERVAL is set in cycle
+  *t* + 4.
+
+Compare
+  With compare on, each interval signature is compared with checkpoint entry *k*. A mismatch
+  increments the failing interval count and, on the first one, records *k* as the first failing
+  interval. RESULT shows the compare of interval *k* from cycle *t* + 6 at the latest. At the end
+  of the run PASS is set if the count is 0, else FAIL. With compare off the run ends with PASS.
+
+Channels
+--------
+
+The channels are used only with ``DECOMP_EN``. Every beat that the block samples is marked by
+``o_chan_in_strobe`` and ``o_chan_in_kind`` in the cycle of the sample.
+
+Data beats
+  In top-up mode, ``i_chan_in`` is sampled in the cycle of every strobe as the data beat of that
+  strobe.
+
+Mask beats
+  With per-pattern masks, the pattern's load (in ES the V2 load) carries 32 mask beats in the
+  second clock of shift cycles 0 to 31. Beat *b* gives mask bits 8 *b* to 8 *b* + 7 (bit *i* of
+  the beat is chain 8 *b* + *i*).
+
+Seed beats
+  In top-up mode, every load except the final unload carries the channel seed of the next load in
+  the second clock of shift cycles *K0* to *K0* + 7, where *K0* = 32 with per-pattern masks and 0
+  without. Seed beat *b* gives bits 8 *b* to 8 *b* + 7 of *CS*. The seed of the first load arrives
+  in run cycles 4 to 11 in the same order.
+
+Scan-out
+  With channel scan-out on, every compacted strobe in cycle *t* sends compactor outputs 0 to 7 in
+  cycle *t* + 3 and outputs 8 to 15 in cycle *t* + 4, with ``o_chan_out_valid`` high in both.
+  Otherwise ``o_chan_out`` is 0 and the valid is low.
+
+Interrupts
+----------
+
+IRQ_STATUS bits are set by the events named above and cleared by writing 1. If an event and a
+clearing write meet in one cycle, the bit stays set. ``o_irq`` is the OR of IRQ_STATUS and
+IRQ_ENABLE, from a flop, one cycle after the status changes.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - START while BUSY or CHECKING
+     - ignored, error ``START_BUSY``
+   * - ABORT and START or APPLY in one write
+     - ABORT is taken, the others are ignored
+   * - ABORT while idle or CHECKING
+     - no effect
+   * - APPLY while pending
+     - ignored, error ``APPLY_PENDING``
+   * - staged write while CHECKING or APPLY_PENDING
+     - PSLVERR, no effect, error ``CFG_LOCKED``
+   * - checkpoint write while BUSY or CHECKING
+     - PSLVERR, no effect
+   * - test mode cleared while BUSY
+     - abort, then the exit sequence
+   * - interrupt event and W1C in one cycle
+     - the bit stays set
+   * - two errors in one cycle
+     - a configuration check result is kept before START_BUSY, START_NO_TM and APPLY_PENDING,
+       and those before CFG_LOCKED
+   * - APB and TDR access in one cycle
+     - APB first, the TDR access in the next cycle in which APB does not access the register file;
+       two writes to one register land in that order
+   * - SIG_LO read and interval close in one cycle
+     - the read returns the old signature and copies the old high word
+
+Resets
+------
+
+``i_rst_n``
+  A low ``i_rst_n`` sampled at edge *e* puts every output to its reset value from edge *e* on:
+  functional values on the per-domain outputs, ``o_pready`` low, everything else 0. A run in
+  progress ends with no status. The distribution pipelines in the partition reset with it. If the
+  first edge at which ``i_rst_n`` is sampled high is *e*, ``o_pready`` is high from edge *e* + 2,
+  and the first access can have its access phase in that cycle.
+
+  A reset in test mode changes ``se_cell`` and ``hu_cell`` to functional values in the same cycle
+  in which the gate enables go high, so pulses can fall into settle windows right after it. This
+  exception is deliberate. The gate enables must be high in reset to keep the functional partition
+  clocked, and the partition state is void after an interrupted test. No pulse is ever cut short.
+
+``i_trst_n``
+  Resets the TCK side only: the shift register, the pending request and the sticky flags. A
+  request that the ``i_clk`` side has already started finishes there, and its answer is dropped.
+
+Test data register
+------------------
+
+The test data register gives the TAP access to the same register file as APB. It is selected by
+``i_tdr_select`` and shifts LSB first between ``i_tdi`` and ``o_tdo``. The word is 47 bits.
+
+Request word, shifted in:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - op: 0 no-op, 1 read, 2 write, 3 no-op
+   * - 2
+     - tag
+   * - 14:3
+     - byte address
+   * - 46:15
+     - write data
+
+Response word, captured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - done
+   * - 1
+     - error (the access got PSLVERR)
+   * - 2
+     - busy
+   * - 3
+     - overrun (sticky)
+   * - 4
+     - clock side was reset (sticky)
+   * - 5
+     - tag of the answered request
+   * - 14:6
+     - 0
+   * - 46:15
+     - read data
+
+Update-DR hands a read or write to the ``i_clk`` side through a request toggle, two-flop
+synchronizers and a held data bus. The answer returns the same way. Capture-DR loads the response:
+done is set if the last request has been answered and not yet captured, busy if it is still in
+flight. An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. The
+clock-side-reset flag is set by an ``i_clk`` reset and stays set until a capture has reported it.
+After an ``i_clk`` reset the clock side takes no request until the request toggle is seen idle, so
+a held request is never run twice. A request needs at least 5 TCK cycles in Run-Test/Idle between
+Update-DR and the next Capture-DR to report done at 40 MHz TCK. A capture before that reports busy,
+and the tester polls with no-op words, which return the answer once it is there.
