@@ -594,12 +594,43 @@ Data path
 ---------
 
 Generator
-  The generator state *G* is 64 bits. One step is
+  The generator is a ring generator with a 64-bit state *G*. The flops form a ring in which flop
+  *i* takes flop *i* - 1 (flop 0 takes flop 63), and five short feedback connections each add one
+  flop to the input of another. One step without injection is
 
-  ``R(G)[0] = G[63]`` and ``R(G)[i] = G[i-1] xor (PRPG_POLY[i] and G[63])`` for *i* = 1 to 63,
+  ``R(G)[i] = G[(i-1) mod 64] xor FB(G)[i]``
 
-  with ``PRPG_POLY`` = x^64 + x^4 + x^3 + x + 1 (bit *i* is the coefficient of x^i). The constant
-  tables live in the package ``pl_lbist_tables_pkg``.
+  where ``FB(G)[RING_FB_DST[k]] = G[RING_FB_SRC[k]]`` for the five connections *k* and
+  ``FB(G)[i]`` = 0 for every other flop.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Connection *k*
+       - 0
+       - 1
+       - 2
+       - 3
+       - 4
+     * - Source flop
+       - 13
+       - 22
+       - 38
+       - 48
+       - 55
+     * - Destination flop
+       - 7
+       - 15
+       - 33
+       - 41
+       - 48
+
+  The characteristic polynomial of the ring is x^64 + x^58 + x^57 + x^56 + x^51 + x^50 + x^49 +
+  x^43 + 1, which is primitive, so the ring runs through every nonzero state. No flop has more
+  than one feedback XOR, and no connection spans more than seven flops along the ring. The eight
+  channel injectors sit on flops 4, 12, 20, 28, 36, 44, 52 and 60 (``INJECT_POS[i]`` = 8 *i* + 4),
+  which have no feedback XOR. The tables live in the package ``pl_lbist_tables_pkg``, generated
+  by the table script, which refuses to write them unless the polynomial is primitive.
 
 Strobes
   Strobe *j* = 0, 1, 2, ... counts the data-path steps of the run: one for every shift of every
@@ -639,8 +670,10 @@ Compactor
 
 MISR
   The MISR is 64 bits, zero at run start and after each interval signature. For every compacted
-  strobe, *M* becomes ``R_M(M) xor spread(y)``, where ``R_M`` is the step above with
-  ``MISR_POLY`` = x^64 + x^63 + x^61 + x^60 + 1 and ``spread(y)`` puts compactor output *o* on
+  strobe, *M* becomes ``R_M(M) xor spread(y)``. ``R_M`` is an internal-XOR shift with
+  ``R_M(M)[0] = M[63]`` and ``R_M(M)[i] = M[i-1] xor (MISR_POLY[i] and M[63])`` for *i* = 1 to 63,
+  where ``MISR_POLY`` = x^64 + x^63 + x^61 + x^60 + 1 (bit *i* is the coefficient of x^i).
+  ``spread(y)`` puts compactor output *o* on
   bit 4 *o*.
 
 Intervals

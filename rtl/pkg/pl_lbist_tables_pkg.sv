@@ -3,20 +3,40 @@ package pl_lbist_tables_pkg;
 
   import pl_lbist_pkg::*;
 
-  // Feedback polynomials, bit i is the coefficient of x^i (x^64 implied)
-  localparam logic [PRPG_WIDTH-1:0] PRPG_POLY = 64'h000000000000001b;
+  // Ring generator feedback connections, source flop to destination flop
+  localparam int unsigned RING_FB_NUM = 5;
+  localparam logic [RING_FB_NUM-1:0][PRPG_IDX_W-1:0] RING_FB_SRC = '{
+    6'd55,
+    6'd48,
+    6'd38,
+    6'd22,
+    6'd13
+  };
+  localparam logic [RING_FB_NUM-1:0][PRPG_IDX_W-1:0] RING_FB_DST = '{
+    6'd48,
+    6'd41,
+    6'd33,
+    6'd15,
+    6'd7
+  };
+
+  // Characteristic polynomial of the ring, for reference
+  // x^64 + x^58 + x^57 + x^56 + x^51 + x^50 + x^49 + x^43 + 1
+  localparam logic [PRPG_WIDTH-1:0] RING_CHAR_POLY = 64'h070e080000000001;
+
+  // MISR feedback polynomial, bit i is the coefficient of x^i (x^64 implied)
   localparam logic [MISR_WIDTH-1:0] MISR_POLY = 64'hb000000000000001;
 
   // Generator flops that take the channel bits in top-up mode
   localparam logic [NUM_CHANNELS-1:0][PRPG_IDX_W-1:0] INJECT_POS = '{
-    6'd59,
-    6'd51,
-    6'd43,
-    6'd35,
-    6'd27,
-    6'd19,
-    6'd11,
-    6'd3
+    6'd60,
+    6'd52,
+    6'd44,
+    6'd36,
+    6'd28,
+    6'd20,
+    6'd12,
+    6'd4
   };
 
   // Phase shifter, three generator bits per chain
