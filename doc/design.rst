@@ -107,10 +107,24 @@ Sequencer and clock controller
     the first command's hold-update settle in ES). In ES it lowers hold update so that ``hu_cell``
     falls in cycle *F* - *HU*.
   * Commands use a valid and ready handshake. The controller holds one command in execution and
-    one in its lookahead slot, so ``o_cmd_ready`` is high whenever the slot is empty. The
-    sequencer offers the first command by run cycle 4 and each later one as soon as the slot is
-    free, so events run back to back. Every parameter of an event travels in the command
-    (``clk_cmd_t``), so the controller never reads the active configuration during a run.
+    one in its lookahead slot. ``o_cmd_ready`` is high when the slot is empty and also in the
+    cycle in which the slot moves into execution, because a SHIFT can be one cycle long (L = 1 at
+    D = 1) and the ES UPDATE event can be empty (D >= 2 + HU). The sequencer offers the first
+    command from run cycle 4 and holds it valid, with a stable payload, until it is taken. Every
+    parameter of an event travels in the command (``clk_cmd_t``), so the controller never reads
+    the active configuration during a run, and it can issue the early scan-enable and
+    hold-update changes of a capture event from the lookahead slot.
+  * The first command of pattern *n* >= 1, and the final SHIFT, are offered from the cycle of
+    ``i_cap_start`` (*K*) of the previous capture event, built from the configuration as copied
+    at the end of *K* (the sequencer selects the staged pattern fields in that one cycle when an
+    APPLY copy is made). A capture event can be two cycles long, so the controller takes the
+    command in *K* and starts it right after the capture event ends.
+  * ``o_run_abort`` is never high together with ``o_cmd_valid``. A command offered but not taken
+    is withdrawn in the abort cycle, which is the only case in which valid falls without a
+    transfer.
+  * Strobe counts: ``SHIFT`` carries *L*, the LOS pattern ``SHIFT`` *L* - 1, the LOS ``CAPTURE``
+    1 (its strobe in *B*, with ``o_strobe_last``), every other command 0. ``CAPTURE`` carries the
+    tag of the pattern's last load and ``UPDATE`` the V1 tag.
   * The commands of a pattern are: LOC ``SHIFT(L)``, ``CAPTURE``. LOS ``SHIFT(L-1)``,
     ``CAPTURE`` (the capture event makes the last strobe). ES ``SHIFT(L)`` (V1), ``UPDATE``,
     ``SHIFT(L)`` (V2), ``CAPTURE``. The run ends with ``SHIFT(L)`` tagged final.

@@ -183,7 +183,10 @@ value at the cells in cycle *n* is
 
 Both pipelines are reset with the block to the functional values. All rules below are stated at
 the cells. A pulse in cycle *n* with ``se_cell = 1`` is a shift. A pulse with ``se_cell = 0`` is a
-functional capture. The hold latch is transparent while ``hu_cell`` is high.
+functional capture. The hold latch is transparent while ``hu_cell`` is high. After a pulse in the
+last cycle before ``hu_cell`` falls, the latch contents are unspecified until the next update,
+because the flop and the latch change at the same edge. No capture ever depends on them, since
+every capture follows a hold-update rise.
 
 Settle windows
   ``SE_SETTLE`` and ``HU_SETTLE`` are 0 to 7. If ``se_cell[d]`` changes in cycle *n*
@@ -648,7 +651,10 @@ Stimulus
   * *G_{j+1}* = R(*G'_j*) xor INJ(*c_{j-2}*), where *c_m* is the data beat of strobe *m* (0 for
     *m* < 0 and in pure BIST) and INJ puts channel bit *i* on generator bit ``INJECT_POS[i]``
 
-  ``o_chain_si`` shows slice *j* in the cycle of strobe *j* and holds it until the next strobe.
+  ``o_chain_si`` shows slice *j* in the cycle of strobe *j*. In LOS it holds the last slice of
+  a load from the strobe in cycle *B* through the end of the capture window (*B* + *W* - 1), so
+  that every domain takes the same last slice in its own launch slot. In other cycles its value
+  is not specified.
   The load numbering *p* counts every load of the run, V1 and V2 loads separately and the final
   unload last.
 

@@ -301,6 +301,7 @@ module pl_lbist_top
       .i_strobe_last    (strobe_last),
       .i_strobe_index   (strobe_index),
       .i_strobe_tag     (strobe_tag),
+      .i_window_last    (window_last),
       .i_chan_in        (i_chan_in),
       .o_chan_in_strobe (o_chan_in_strobe),
       .o_chan_in_kind   (o_chan_in_kind),

@@ -21,7 +21,7 @@ package pl_lbist_pkg;
   localparam int unsigned DIV_W = 4;
   localparam int unsigned SETTLE_W = 3;
   localparam int unsigned SPACING_W = 2;
-  localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned OFFSET_W = 5;
   localparam int unsigned WINDOW_W = 5;
   localparam int unsigned PATTERN_W = 24;
   localparam int unsigned INTERVAL_W = 16;
