@@ -91,6 +91,11 @@ Registers and sequencer
   * ``i_sig_valid`` latches the signature snapshot and the last interval index and sets
     IRQ_STATUS.INTERVAL. ``i_done`` rising sets IRQ_STATUS.DONE, ``i_aborted`` rising sets
     IRQ_STATUS.ABORTED.
+  * The checkpoint table is two 32-bit ``pl_lbist_ram`` instances, one for the low and one for
+    the high words, so each word is written on its own. APB reads of the table use read port B
+    from the setup phase, so a later TDR requester must not write the entry being read in that
+    cycle.
+  * The active copy resets to the staged reset values, with the schedule 0.
   * The checkpoint table read port for the sequencer: ``i_ckpt_rd_en`` and ``i_ckpt_rd_addr`` in
     cycle *n* give ``o_ckpt_rd_data`` in cycle *n* + 1. APB reads use the other read port, started
     in the setup phase so that the data is there in the access phase.

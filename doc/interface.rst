@@ -215,7 +215,7 @@ Unlisted bits read 0 and ignore writes.
 
 Access types: RW read and write, RO read only, W1P write one to pulse (reads 0), W1C write one to
 clear. A write to an RO register or to an unmapped address, and a read of an unmapped address, gets
-PSLVERR with no effect and read data 0.
+PSLVERR with no effect and read data 0. Addresses whose bits 1:0 are not zero are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -241,8 +241,8 @@ PSLVERR with no effect and read data 0.
      - ``CTRL``
      - W1P
      - 0
-     - [0] START, [1] ABORT, [2] APPLY. If several bits are set in one write, ABORT is taken and
-       the others are ignored.
+     - [0] START, [1] ABORT, [2] APPLY. If ABORT is set, the other bits are ignored. START and
+       APPLY in one write are both requested, and each has its usual outcome.
    * - 0x00C
      - ``TEST_MODE``
      - RW
@@ -314,7 +314,7 @@ PSLVERR with no effect and read data 0.
      - RO
      - 0
      - Signature of the last closed interval. Reading SIG_LO copies bits 63:32 into the port's
-       holding register, which SIG_HI returns.
+       holding register, which SIG_HI returns. START does not clear it.
    * - 0x068, 0x06C
      - ``MISR_LO``, ``MISR_HI``
      - RO
@@ -347,7 +347,10 @@ Each port (APB and TDR) has its own holding register for each of SIG, MISR and C
 an ``_HI`` word returns the holding register, which is what the last read of the matching ``_LO``
 word on that port copied. The holding registers reset to 0.
 
-The checkpoint table is not reset. Software writes it before a run that compares.
+The checkpoint table is not reset. Software writes it before a run that compares. A checkpoint
+write whose access phase is in the cycle before a reset edge still lands. RESULT[20:16] and SIG
+keep their values at START until the next interval signature. Without ``MASK_EN`` a
+``STATIC_MASK`` write still gets the configuration lock (PSLVERR and ``CFG_LOCKED``).
 
 Configuration
 -------------
@@ -727,8 +730,10 @@ Interrupts
 ----------
 
 IRQ_STATUS bits are set by the events named above and cleared by writing 1. If an event and a
-clearing write meet in one cycle, the bit stays set. ``o_irq`` is the OR of IRQ_STATUS and
-IRQ_ENABLE, from a flop, one cycle after the status changes.
+clearing write meet in one cycle, the bit stays set. ``o_irq`` is high when a bit is set in both
+IRQ_STATUS and IRQ_ENABLE. It comes from a flop, one cycle after the status changes.
+IRQ_STATUS.DONE and IRQ_STATUS.ABORTED read 1 from the cycle in which STATUS.DONE or
+STATUS.ABORTED is set.
 
 Requests that meet
 ------------------
