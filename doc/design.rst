@@ -165,21 +165,22 @@ Sequencer and pattern source
   in run cycle 4, or 12 in top-up mode: the chain scan-ins take slice 0 and the generator steps.
 
 Pattern source data path
-  On every strobe the chain scan-in register takes the next slice and the generator steps, with
-  the next load's channel seed XORed in on the last strobe of a load. So the generator always
-  runs one step ahead of the scan-in register, which is what lets a new slice appear every cycle
-  at *D* = 1. The channel input register samples every data beat and feeds the injectors on the
-  next strobe. Mask and seed beats are taken in the cycle after a strobe.
+  A strobe inside a load loads the next slice into the chain scan-in register and steps the
+  generator, so the generator always runs one step ahead of the scan-in register, which is what
+  lets a new slice appear every cycle at *D* = 1. After the last strobe of a load the step waits
+  for ``i_window_last`` when a capture event follows (pattern and V2 loads), or comes one cycle
+  later after a V1 load. That step XORs in the next load's channel seed, taking the last seed
+  beat straight from ``i_chan_in``. The injectors take the beat of strobe *j* - 1 at the step
+  after strobe *j*. Mask beats reach the mask unit one cycle after their sample.
 
 Mask unit
-  On ``i_cap_start`` the unit copies the active static mask and the per-pattern enable (the copy
-  of the configuration happens at the end of that same cycle, so it still sees the old pattern).
-  One cycle later it makes the mask in force: that static mask ORed with the per-pattern buffer if
-  the pattern used one. The delay of one cycle keeps the old mask on the last unload slice in LOS,
-  whose strobe is the first cycle of the capture event.
+  On ``i_cap_start`` the mask in force takes the active static mask, ORed with the per-pattern
+  buffer if that pattern uses one. The APPLY copy at the end of that cycle comes later, and the
+  compactor masks as it samples, so the LOS last slice sampled in *K* still sees the old mask.
 
 Compactor
-  The scan-out register samples on every strobe. One cycle later the masked XOR network fills the
+  The scan-out register samples on every strobe and clears masked chains on the way in. One cycle
+  later the masked XOR network fills the
   16-bit output register, and one cycle after that the MISR takes it if the load is compacted.
   Tags travel down the same pipeline. The interval signature is the MISR register in the cycle
   after its last update, given with ``o_sig_valid``, and the MISR clears at the end of that cycle.

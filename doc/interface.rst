@@ -113,7 +113,8 @@ Ports
    * - ``o_chan_in_kind``
      - out
      - 2
-     - Kind of the sampled beat: 0 data, 1 mask, 2 seed, 3 none
+     - Kind of the sampled beat: 0 data, 1 mask, 2 seed. It reads 3 while ``o_chan_in_strobe``
+       is low, and 0 in reset or without ``DECOMP_EN``
    * - ``o_chan_out``
      - out
      - 8
@@ -161,7 +162,7 @@ Ports
    * - ``o_sig_value``
      - out
      - 64
-     - Interval signature
+     - Interval signature, valid only while ``o_sig_valid`` is high
 
 ``o_clk_gate_en``, ``o_scan_en``, ``o_hold_update``, ``o_chain_si``, ``o_chan_out``, ``o_pready``
 and the status outputs are driven straight from flops. ``o_chan_in_strobe`` and ``o_chan_in_kind``
@@ -365,6 +366,10 @@ Run-level fields take effect only at START: chain length, pattern count, interva
 top-up, channel scan-out and compare. Pattern-level fields: launch mode, divider, domain enables,
 spacings, settle windows, stagger, per-pattern masks and the static mask.
 
+The launch mode is a pattern-level field that APPLY may not change. An APPLY whose staged launch
+mode differs from the active one is refused with ``MODE_INVALID``, because a switch between ES
+and the other modes would need a hold-update transition that no capture event leaves room for.
+
 While a START check runs (STATUS.CHECKING) or an APPLY is pending (STATUS.APPLY_PENDING), a write
 to any staged register gets PSLVERR, has no effect, and sets error ``CFG_LOCKED``. So a copy can
 never take a half-written configuration.
@@ -413,7 +418,7 @@ Checks
      - a staged register written while CHECKING or APPLY_PENDING (with PSLVERR)
    * - 0x10
      - ``MODE_INVALID`` (P)
-     - launch mode 3
+     - launch mode 3, or at APPLY a launch mode other than the active one
    * - 0x11
      - ``NO_HOLD_LATCH`` (P)
      - ES without ``HOLD_LATCH_EN``
@@ -434,7 +439,8 @@ Checks
      - D = 1 with top-up, channel scan-out or per-pattern masks
    * - 0x22
      - ``CHAIN_LEN``
-     - L = 0, L > 256, or L = 1 in LOS (P for the LOS part)
+     - L < 5 or L > 256 (the early scan enable of a load needs more shift cycles than the
+       deepest distribution pipeline, which is 4)
    * - 0x23
      - ``LEN_CHANNEL`` (P)
      - L < 40 with per-pattern masks, or L < 8 with top-up
@@ -484,7 +490,10 @@ Exit while BUSY
   *y* - 2.
 
 Entry while an exit is in progress, or exit while an entry is in progress, waits for the current
-sequence to finish and then starts the opposite one. START is refused unless TM_READY is set.
+sequence to finish and then starts the opposite one in the first cycle of the state reached, as
+if the request had changed in that cycle. An exit followed at once by an entry therefore gives the
+gate enables one high cycle, and an entry followed at once by an exit gives TM_READY one high
+cycle. START is refused unless TM_READY is set.
 
 Run timeline
 ------------
@@ -588,12 +597,19 @@ Commit point and abort
   * If *x* < *C* of the pattern in progress, or no capture event is ahead, there is no pulse of
     any domain from cycle *x* + 1 on. ``o_scan_en`` and ``o_hold_update`` of every domain are
     high from cycle *x* + 1. BUSY clears in cycle *y* = *x* + 1 + *Q* + *S*.
-  * If *x* >= *C*, the capture window finishes for every enabled domain. In cycle *B* + *W*,
-    ``se_cell`` and ``hu_cell`` of every domain are high, and BUSY clears in cycle
-    *y* = *B* + *W* + *S*. No further pulse follows.
+  * If *x* >= *C*, the capture window finishes for every enabled domain and no pulse follows
+    it. ``o_scan_en`` of every domain is high from cycle max(*x* + 1, *B* + *W* -
+    ``SE_PIPE_STAGES``) and ``o_hold_update`` from max(*x* + 1, *B* + *W* - ``HU_PIPE_STAGES``),
+    so at the cells both are high from max(*B* + *W*, *x* + 1 + ``SE_PIPE_STAGES``) and
+    max(*B* + *W*, *x* + 1 + ``HU_PIPE_STAGES``), and keep the values of the run before that.
+    BUSY clears in cycle *y* = max(*B* + *W*, *x* + 1 + *Q*) + *S*. For *x* <= *B* + *W* - 1 - *Q*
+    this means both are high in cycle *B* + *W* and *y* = *B* + *W* + *S*. *S* is taken from the
+    active configuration in cycle *x*.
 
   In both cases ABORTED and IRQ_STATUS.ABORTED are set in cycle *y*, DONE, PASS and FAIL stay low,
-  no further signature is given, and PATTERN counts the finished windows. An ABORT while not BUSY
+  and PATTERN counts the finished windows. No interval closes after cycle *x*. A close whose last
+  strobe came before *x* still gives its signature at *t* + 3, even after *y*, and it is not
+  compared. An ABORT while not BUSY
   has no effect, including during the START check.
 
 Data path
@@ -669,8 +685,8 @@ Unload and masks
   ``i_chain_so`` is sampled in the cycle of every strobe. The unload of load *p* carries the
   response captured before it. It is compacted for every load except the first load of the run
   and the V2 loads of ES. A chain is masked in an unload if it is set in the mask in force at the
-  capture of that response: the active static mask at the capture, ORed with the per-pattern mask
-  loaded with that pattern. A masked chain contributes 0.
+  capture of that response: the active static mask in the first cycle (*K*) of that response's
+  capture event, ORed with the per-pattern mask loaded with that pattern. A masked chain contributes 0.
 
 Compactor
   Output *o* (0 to 15) of strobe *j* is the XOR of the unmasked scan-outs of the chains whose

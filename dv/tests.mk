@@ -2,7 +2,7 @@
 #
 # A test named in dv/known_failures.txt still runs and is reported, but does not fail the target.
 
-UNIT_TESTS := cells regs seq clkctl prpg compactor model demo
+UNIT_TESTS := cells regs seq clkctl prpg compactor mask model demo
 
 # Top-level tests as name.seed
 TOP_TESTS :=
@@ -16,7 +16,7 @@ $(DEMO_NETLIST): $(wildcard dv/demo/*.sv) dv/demo/demo_netlist.ys
 	@mkdir -p $(dir $@)
 	DEMO_OUT=$@ $(YOSYS) -q -l $(BUILD)/demo/netlist.log -s dv/demo/demo_netlist.ys
 
-$(TB_BUILD)/Vtb_top: $(RTL_SV) $(wildcard dv/tb/*.sv dv/model/*.sv dv/demo/*.sv)
+$(TB_BUILD)/Vtb_top: $(RTL_SV) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/files.f dv/model/*.sv dv/model/*.svh dv/demo/*.sv)
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_top -f dv/tb/files.f \
 	  -Mdir $(TB_BUILD) -o Vtb_top > $(TB_BUILD)/build.log 2>&1 \

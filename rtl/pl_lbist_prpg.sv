@@ -1,0 +1,283 @@
+// Pattern source: the 64-bit ring generator, the phase shifter to the chain scan-ins and the
+// channel beat plan. The generator runs one step ahead of the scan-in register, so each strobe
+// inside a load loads the next slice and steps the generator, even at D = 1. After the last strobe
+// of a load the step waits for the end of the capture window (or one cycle after a V1 load), which
+// holds the last slice for the staggered LOS shifts and lets the last seed beat arrive first.
+module pl_lbist_prpg
+  import pl_lbist_pkg::*;
+  import pl_lbist_tables_pkg::*;
+#(
+    parameter bit DECOMP_EN = 1'b1
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // The configuration and tag structs are shared, and this unit reads only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  run_cfg_t                      i_active_run,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          i_run_start,
+    input  logic                          i_seed_load,
+    input  logic                          i_gen_fill,
+    input  logic                          i_prologue_beat,
+    input  logic                          i_strobe,
+    input  logic                          i_strobe_last,
+    input  logic       [ CHAIN_LEN_W-1:0] i_strobe_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  load_tag_t                     i_strobe_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          i_window_last,
+    input  logic       [NUM_CHANNELS-1:0] i_chan_in,
+    output logic                          o_chan_in_strobe,
+    output beat_kind_e                    o_chan_in_kind,
+    output logic                          o_mask_beat_valid,
+    output logic       [  CKPT_IDX_W-1:0] o_mask_beat_index,
+    output logic       [NUM_CHANNELS-1:0] o_mask_beat_data,
+    output logic       [  NUM_CHAINS-1:0] o_chain_si
+);
+
+  localparam int unsigned SEED_IDX_W = $clog2(SEED_BEATS);
+  localparam int unsigned SEED_LATE_FIRST = MASK_BEATS;
+
+  // Table lookups for the generate loops below
+  function automatic int feedback_source(input logic [PRPG_IDX_W-1:0] flop);
+    feedback_source = -1;
+    for (int unsigned k = 0; k < RING_FB_NUM; k++) begin
+      if (RING_FB_DST[k] == flop) feedback_source = int'(RING_FB_SRC[k]);
+    end
+  endfunction
+
+  function automatic int inject_channel(input logic [PRPG_IDX_W-1:0] flop);
+    inject_channel = -1;
+    for (int unsigned k = 0; k < NUM_CHANNELS; k++) begin
+      if (INJECT_POS[k] == flop) inject_channel = int'(k);
+    end
+  endfunction
+
+  logic                                            topup;
+  logic                                            step;
+  logic                                            boundary_r;
+  logic                                            boundary_wait_r;
+  logic                                            boundary_step;
+  logic                                            boundary_seed_r;
+  logic                                            seeded;
+  logic       [NUM_CHANNELS-1:0]                   held_beat_r;
+  logic       [  PRPG_WIDTH-1:0]                   gen_r;
+  logic       [  PRPG_WIDTH-1:0]                   gen_nxt;
+  logic       [  PRPG_WIDTH-1:0]                   ring_src;
+  logic       [  PRPG_WIDTH-1:0]                   ring_out;
+  logic       [NUM_CHANNELS-1:0]                   inject;
+  logic       [  NUM_CHAINS-1:0]                   shifter_out;
+  logic       [  NUM_CHAINS-1:0]                   si_r;
+  logic       [  NUM_CHAINS-1:0]                   si_nxt;
+  logic       [NUM_CHANNELS-1:0]                   data_beat_r;
+
+  // Channel beats
+  logic                                            data_beat_now;
+  logic                                            out_of_reset_r;
+  logic                                            side_beat_r;
+  beat_kind_e                                      side_kind_r;
+  logic       [  CKPT_IDX_W-1:0]                   side_index_r;
+  logic                                            side_mask_nxt;
+  logic                                            side_seed_nxt;
+  logic       [ CHAIN_LEN_W-1:0]                   seed_first;
+  logic       [ CHAIN_LEN_W-1:0]                   seed_offset;
+  logic       [  SEED_IDX_W-1:0]                   prologue_index_r;
+  logic                                            seed_beat_now;
+  logic       [  SEED_IDX_W-1:0]                   seed_beat_index;
+  logic       [  SEED_BEATS-1:0][NUM_CHANNELS-1:0] seed_r;
+  logic       [  SEED_BEATS-1:0][NUM_CHANNELS-1:0] seed_nxt;
+  logic                                            mask_valid_r;
+  logic       [  CKPT_IDX_W-1:0]                   mask_index_r;
+  logic       [NUM_CHANNELS-1:0]                   mask_data_r;
+
+  assign topup = DECOMP_EN && i_active_run.topup_en;
+  assign boundary_step = boundary_r && (!boundary_wait_r || i_window_last);
+  assign step = (i_strobe && !i_strobe_last) || i_gen_fill || boundary_step;
+
+  // Seed beats of the next load, and the prologue seed
+  assign seed_first = i_strobe_tag.seed_late ? CHAIN_LEN_W'(SEED_LATE_FIRST) : '0;
+  assign seed_offset = i_strobe_index - seed_first;
+  assign side_mask_nxt = DECOMP_EN && i_strobe && i_strobe_tag.mask_beats &&
+      (i_strobe_index < CHAIN_LEN_W'(MASK_BEATS));
+  assign side_seed_nxt = DECOMP_EN && i_strobe && i_strobe_tag.seed_beats &&
+      (i_strobe_index >= seed_first) && (seed_offset < CHAIN_LEN_W'(SEED_BEATS));
+
+  assign seed_beat_now = DECOMP_EN &&
+      (i_prologue_beat || (side_beat_r && (side_kind_r == BEAT_SEED)));
+  assign seed_beat_index = i_prologue_beat ? prologue_index_r : side_index_r[SEED_IDX_W-1:0];
+
+  always_comb begin
+    seed_nxt = seed_r;
+    if (seed_beat_now) seed_nxt[seed_beat_index] = i_chan_in;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_beat_r      <= 1'b0;
+      side_kind_r      <= BEAT_NONE;
+      side_index_r     <= '0;
+      prologue_index_r <= '0;
+      seed_r           <= '0;
+    end else begin
+      side_beat_r  <= side_mask_nxt || side_seed_nxt;
+      side_kind_r  <= side_seed_nxt ? BEAT_SEED : side_mask_nxt ? BEAT_MASK : BEAT_NONE;
+      side_index_r <= side_seed_nxt ? CKPT_IDX_W'(seed_offset) : CKPT_IDX_W'(i_strobe_index);
+      if (i_run_start) begin
+        prologue_index_r <= '0;
+      end else if (DECOMP_EN && i_prologue_beat) begin
+        prologue_index_r <= prologue_index_r + 1'b1;
+      end
+      seed_r <= seed_nxt;
+    end
+  end
+
+  // Beat marker at the port
+  assign data_beat_now = topup && i_strobe;
+
+  // The kind reads none between beats but 0 in reset, like every other output
+  always_ff @(posedge i_clk) begin
+    out_of_reset_r <= i_rst_n;
+  end
+
+  always_comb begin
+    o_chan_in_strobe = 1'b0;
+    o_chan_in_kind   = (DECOMP_EN && out_of_reset_r) ? BEAT_NONE : BEAT_DATA;
+    if (data_beat_now) begin
+      o_chan_in_strobe = 1'b1;
+      o_chan_in_kind   = BEAT_DATA;
+    end else if (seed_beat_now) begin
+      o_chan_in_strobe = 1'b1;
+      o_chan_in_kind   = BEAT_SEED;
+    end else if (DECOMP_EN && side_beat_r) begin
+      o_chan_in_strobe = 1'b1;
+      o_chan_in_kind   = side_kind_r;
+    end
+  end
+
+  // Mask beats go to the mask unit one cycle after the sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_valid_r <= 1'b0;
+      mask_index_r <= '0;
+      mask_data_r  <= '0;
+    end else begin
+      mask_valid_r <= DECOMP_EN && side_beat_r && (side_kind_r == BEAT_MASK);
+      mask_index_r <= side_index_r;
+      mask_data_r  <= i_chan_in;
+    end
+  end
+
+  assign o_mask_beat_valid = mask_valid_r;
+  assign o_mask_beat_index = mask_index_r;
+  assign o_mask_beat_data  = mask_data_r;
+
+  // Data beats feed the injectors on the next step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_run_start) begin
+      data_beat_r <= '0;
+      held_beat_r <= '0;
+    end else if (data_beat_now) begin
+      data_beat_r <= i_chan_in;
+      if (i_strobe_last) held_beat_r <= data_beat_r;
+    end
+  end
+
+  // Step after the last strobe of a load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_run_start) begin
+      boundary_r      <= 1'b0;
+      boundary_wait_r <= 1'b0;
+      boundary_seed_r <= 1'b0;
+    end else if (i_strobe && i_strobe_last) begin
+      boundary_r      <= 1'b1;
+      boundary_wait_r <= (i_strobe_tag.kind == LOAD_PATTERN) || (i_strobe_tag.kind == LOAD_V2);
+      boundary_seed_r <= i_strobe_tag.seed_beats;
+    end else if (boundary_step) begin
+      boundary_r <= 1'b0;
+    end
+  end
+
+  // Ring generator, seeded at the prologue fill and at every load boundary in top-up mode.
+  // The last seed beat of a load can arrive in the boundary cycle, so it is taken from the pin.
+  assign seeded   = topup && (i_gen_fill || (boundary_step && boundary_seed_r));
+  assign ring_src = seeded ? (gen_r ^ PRPG_WIDTH'(seed_nxt)) : gen_r;
+  assign inject   = boundary_step ? held_beat_r : data_beat_r;
+
+  for (genvar i = 0; i < PRPG_WIDTH; i++) begin : g_ring
+    localparam int unsigned PRED = (i + PRPG_WIDTH - 1) % PRPG_WIDTH;
+    localparam int FB_SOURCE = feedback_source(PRPG_IDX_W'(i));
+    localparam int CHANNEL = inject_channel(PRPG_IDX_W'(i));
+
+    if (FB_SOURCE >= 0) begin : g_feedback
+      assign ring_out[i] = ring_src[PRED] ^ ring_src[FB_SOURCE];
+    end else if (CHANNEL >= 0) begin : g_inject
+      assign ring_out[i] = ring_src[PRED] ^ inject[CHANNEL];
+    end else begin : g_plain
+      assign ring_out[i] = ring_src[PRED];
+    end
+  end
+
+  // Phase shifter
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_shifter
+    assign shifter_out[c] = ring_src[PS_TAPS[c][0]] ^ ring_src[PS_TAPS[c][1]] ^
+        ring_src[PS_TAPS[c][2]];
+  end
+
+  always_comb begin
+    gen_nxt = gen_r;
+    si_nxt  = si_r;
+    if (i_seed_load) begin
+      gen_nxt = i_active_run.seed;
+    end else if (step) begin
+      gen_nxt = ring_out;
+      si_nxt  = shifter_out;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_r <= '0;
+      si_r  <= '0;
+    end else begin
+      gen_r <= gen_nxt;
+      si_r  <= si_nxt;
+    end
+  end
+
+  assign o_chain_si = si_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_step_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_strobe && (i_gen_fill || i_seed_load)) && !(i_gen_fill && i_seed_load));
+
+  // After an abort before the capture window the step stays pending until the next run start
+  a_boundary_before_next_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      boundary_r |-> !i_strobe && !i_gen_fill && (!i_seed_load || i_run_start));
+
+  a_window_after_last_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_window_last |-> boundary_r && boundary_wait_r);
+
+  // Mask and seed beats sit in the second clock of a shift cycle, so channels need D >= 2
+  a_side_beat_no_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      side_beat_r |-> !i_strobe && !i_prologue_beat);
+
+  a_beats_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_strobe && i_strobe_tag.mask_beats && i_strobe_tag.seed_beats |-> i_strobe_tag.seed_late);
+
+  // Only the last seed beat can meet the boundary step
+  a_boundary_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      boundary_step && seed_beat_now |-> seed_beat_index == SEED_IDX_W'(SEED_BEATS - 1));
+
+  a_prologue_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_prologue_beat |-> topup && !i_strobe && !i_gen_fill);
+`endif
+
+endmodule
