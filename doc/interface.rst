@@ -412,7 +412,7 @@ Checks
      - START while STATUS.TM_READY is low
    * - 0x03
      - ``APPLY_PENDING``
-     - APPLY while an APPLY is pending (the second APPLY is ignored)
+     - APPLY while an APPLY is pending or being checked (the second APPLY is ignored)
    * - 0x04
      - ``CFG_LOCKED``
      - a staged register written while CHECKING or APPLY_PENDING (with PSLVERR)
@@ -610,7 +610,8 @@ Commit point and abort
   and PATTERN counts the finished windows. No interval closes after cycle *x*. A close whose last
   strobe came before *x* still gives its signature at *t* + 3, even after *y*, and it is not
   compared. An ABORT while not BUSY
-  has no effect, including during the START check.
+  has no effect, including during the START check. An ABORT that acts in the final unload or in
+  the cycles after it aborts the run, unless it acts in or after the cycle in which BUSY clears.
 
 Data path
 ---------

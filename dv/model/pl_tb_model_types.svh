@@ -1,0 +1,127 @@
+// Types and constants of the reference model
+
+// Features the testbench is told are not built, refused with NOT_BUILT
+localparam int unsigned NB_LOS = 1;
+localparam int unsigned NB_ES = 2;
+localparam int unsigned NB_STAGGER = 4;
+localparam int unsigned NB_TOPUP = 8;
+localparam int unsigned NB_PPM = 16;
+localparam int unsigned NB_SCANOUT = 32;
+
+// Chain map of the testbench partition
+localparam int unsigned DEMO_CHAINS = 16;
+localparam int unsigned DEMO_CHAIN_LEN = 250;
+
+typedef enum int {
+  DEMO_ORACLE,
+  DEMO_UNKNOWN
+} demo_mode_e;
+
+// Run-level fields, taken at START
+typedef struct {
+  int unsigned chain_len;
+  int unsigned patterns;
+  int unsigned interval;
+  bit [63:0]   seed;
+  bit          topup;
+  bit          scanout;
+  bit          compare;
+} pl_tb_run_t;
+
+// Pattern-level fields with the capture schedule derived from them
+typedef struct {
+  launch_mode_e mode;
+  int unsigned  divider;
+  bit [3:0]     domain_en;
+  int unsigned  spacing[NUM_DOMAINS];
+  int unsigned  se_settle;
+  int unsigned  hu_settle;
+  bit           stagger;
+  bit           ppm;
+  bit [255:0]   static_mask;
+  int unsigned  offset[NUM_DOMAINS];
+  int unsigned  window;
+} pl_tb_pat_t;
+
+// One load of the run, in run cycles
+typedef struct {
+  int unsigned p;
+  load_kind_e  kind;
+  int          pattern;
+  int          start;
+  int unsigned divider;
+  bit          compact;
+  int          response;
+  bit          close;
+  int unsigned interval;
+  bit          mask_beats;
+  bit          seed_beats;
+  int unsigned seed_first;
+} pl_tb_load_t;
+
+// One capture event, in run cycles
+typedef struct {
+  int unsigned  pattern;
+  int           boundary;
+  int           window_start;
+  int unsigned  window;
+  int           commit;
+  int unsigned  offset[NUM_DOMAINS];
+  launch_mode_e mode;
+  bit [3:0]     domain_en;
+  int           next_load;
+  int unsigned  cfg;
+} pl_tb_event_t;
+
+// One data-path step, in absolute cycles
+typedef struct {
+  longint      cycle;
+  int unsigned index;
+  int unsigned load;
+  int unsigned shift;
+  load_kind_e  kind;
+  bit          compact;
+  bit          close;
+  int unsigned interval;
+  bit [255:0]  slice;
+  bit [255:0]  so;
+  bit [255:0]  so_x;
+  bit [255:0]  mask;
+  bit [15:0]   y;
+  bit [15:0]   y_x;
+  bit [63:0]   misr;
+  bit [63:0]   misr_x;
+} pl_tb_strobe_t;
+
+typedef struct {
+  longint      cycle;
+  int unsigned index;
+  bit [63:0]   value;
+  bit [63:0]   value_x;
+  bit          mismatch;
+} pl_tb_sig_t;
+
+typedef struct {
+  longint    cycle;
+  bit [31:0] cfg_mode;
+  bit [31:0] cfg_domain;
+  bit [255:0] static_mask;
+  err_code_e error;
+  longint    pending_from;
+  longint    copy_cycle;
+  longint    pending_clear;
+} pl_tb_apply_t;
+
+// Tester channel input, driven by the testbench from the same function
+class pl_tb_chan_source;
+  virtual function bit [7:0] value(longint cycle);
+    return 8'h00;
+  endfunction
+endclass
+
+// One test-mode request change at the access cycle of the TEST_MODE write
+typedef struct {
+  bit     entry;
+  longint cycle;
+  int     settle;
+} pl_tb_tm_switch_t;
