@@ -10,57 +10,57 @@ module pl_lbist_top
     parameter int unsigned SE_PIPE_STAGES = 2,
     parameter int unsigned HU_PIPE_STAGES = 2
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // APB4 slave
-    input  logic                     i_psel,
-    input  logic                     i_penable,
-    input  logic                     i_pwrite,
-    input  logic [       ADDR_W-1:0] i_paddr,
-    input  logic [       DATA_W-1:0] i_pwdata,
-    input  logic [     DATA_W/8-1:0] i_pstrb,
-    input  logic [              2:0] i_pprot,
-    output logic                     o_pready,
-    output logic [       DATA_W-1:0] o_prdata,
-    output logic                     o_pslverr,
+    input  logic                i_psel,
+    input  logic                i_penable,
+    input  logic                i_pwrite,
+    input  logic [  ADDR_W-1:0] i_paddr,
+    input  logic [  DATA_W-1:0] i_pwdata,
+    input  logic [DATA_W/8-1:0] i_pstrb,
+    input  logic [         2:0] i_pprot,
+    output logic                o_pready,
+    output logic [  DATA_W-1:0] o_prdata,
+    output logic                o_pslverr,
 
     // TAP-side test data register
-    input  logic                     i_tck,
-    input  logic                     i_trst_n,
-    input  logic                     i_tdr_select,
-    input  logic                     i_tdr_capture,
-    input  logic                     i_tdr_shift,
-    input  logic                     i_tdr_update,
-    input  logic                     i_tdi,
-    output logic                     o_tdo,
+    input  logic i_tck,
+    input  logic i_trst_n,
+    input  logic i_tdr_select,
+    input  logic i_tdr_capture,
+    input  logic i_tdr_shift,
+    input  logic i_tdr_update,
+    input  logic i_tdi,
+    output logic o_tdo,
 
     // Tester channels
-    input  logic [ NUM_CHANNELS-1:0] i_chan_in,
-    output logic                     o_chan_in_strobe,
-    output beat_kind_e               o_chan_in_kind,
-    output logic [ NUM_CHANNELS-1:0] o_chan_out,
-    output logic                     o_chan_out_valid,
+    input  logic       [NUM_CHANNELS-1:0] i_chan_in,
+    output logic                          o_chan_in_strobe,
+    output beat_kind_e                    o_chan_in_kind,
+    output logic       [NUM_CHANNELS-1:0] o_chan_out,
+    output logic                          o_chan_out_valid,
 
     // Scan chains
-    output logic [   NUM_CHAINS-1:0] o_chain_si,
-    input  logic [   NUM_CHAINS-1:0] i_chain_so,
+    output logic [NUM_CHAINS-1:0] o_chain_si,
+    input  logic [NUM_CHAINS-1:0] i_chain_so,
 
     // Per-domain controls, issued ahead of the distribution pipelines
-    output logic [  NUM_DOMAINS-1:0] o_scan_en,
-    output logic [  NUM_DOMAINS-1:0] o_hold_update,
-    output logic [  NUM_DOMAINS-1:0] o_clk_gate_en,
+    output logic [NUM_DOMAINS-1:0] o_scan_en,
+    output logic [NUM_DOMAINS-1:0] o_hold_update,
+    output logic [NUM_DOMAINS-1:0] o_clk_gate_en,
 
     // Status
-    output logic                     o_done,
-    output logic                     o_pass,
-    output logic                     o_fail,
-    output logic                     o_irq,
+    output logic o_done,
+    output logic o_pass,
+    output logic o_fail,
+    output logic o_irq,
 
     // Interval signatures
-    output logic                     o_sig_valid,
-    output logic [   CKPT_IDX_W-1:0] o_sig_index,
-    output logic [   MISR_WIDTH-1:0] o_sig_value
+    output logic                  o_sig_valid,
+    output logic [CKPT_IDX_W-1:0] o_sig_index,
+    output logic [MISR_WIDTH-1:0] o_sig_value
 );
 
   logic rst_n;
@@ -263,28 +263,28 @@ module pl_lbist_top
       .SE_PIPE_STAGES(SE_PIPE_STAGES),
       .HU_PIPE_STAGES(HU_PIPE_STAGES)
   ) u_clkctl (
-      .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
-      .i_test_mode    (test_mode),
-      .i_active_run   (active_run),
-      .i_active_pat   (active_pat),
-      .i_run_start    (run_start),
-      .i_run_abort    (run_abort),
-      .o_abort_done   (abort_done),
-      .i_cmd_valid    (cmd_valid),
-      .i_cmd          (cmd),
-      .o_cmd_ready    (cmd_ready),
-      .o_tm_active    (tm_active),
-      .o_tm_ready     (tm_ready),
-      .o_strobe       (strobe),
-      .o_strobe_last  (strobe_last),
-      .o_strobe_index (strobe_index),
-      .o_strobe_tag   (strobe_tag),
-      .o_cap_start    (cap_start),
-      .o_window_last  (window_last),
-      .o_clk_gate_en  (o_clk_gate_en),
-      .o_scan_en      (o_scan_en),
-      .o_hold_update  (o_hold_update)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_test_mode   (test_mode),
+      .i_active_run  (active_run),
+      .i_active_pat  (active_pat),
+      .i_run_start   (run_start),
+      .i_run_abort   (run_abort),
+      .o_abort_done  (abort_done),
+      .i_cmd_valid   (cmd_valid),
+      .i_cmd         (cmd),
+      .o_cmd_ready   (cmd_ready),
+      .o_tm_active   (tm_active),
+      .o_tm_ready    (tm_ready),
+      .o_strobe      (strobe),
+      .o_strobe_last (strobe_last),
+      .o_strobe_index(strobe_index),
+      .o_strobe_tag  (strobe_tag),
+      .o_cap_start   (cap_start),
+      .o_window_last (window_last),
+      .o_clk_gate_en (o_clk_gate_en),
+      .o_scan_en     (o_scan_en),
+      .o_hold_update (o_hold_update)
   );
 
   pl_lbist_prpg #(

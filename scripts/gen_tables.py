@@ -6,6 +6,7 @@ Run once; the output is committed. Needs galois and numpy for the GF(2) checks.
 import argparse
 import itertools
 import random
+import subprocess
 
 import galois
 import numpy as np
@@ -123,14 +124,25 @@ def check_primitive(width, taps):
         raise SystemExit(f"polynomial {poly} is not primitive")
 
 
+def rotation_class(triple):
+    return min(tuple(sorted((tap + shift) % PRPG_WIDTH for tap in triple))
+               for shift in range(PRPG_WIDTH))
+
+
 def phase_shifter(rng):
+    """Three distinct taps per chain, no two chains in the same rotation class.
+
+    A triple that is another chain's triple moved along the ring repeats that chain's stimulus a
+    few shifts later wherever no XOR lies between the two, which makes opposite care bits on the
+    two chains impossible to encode.
+    """
     taps = []
     used = set()
     while len(taps) < NUM_CHAINS:
         triple = tuple(sorted(rng.sample(range(PRPG_WIDTH), 3)))
-        if triple in used:
+        if rotation_class(triple) in used:
             continue
-        used.add(triple)
+        used.add(rotation_class(triple))
         taps.append(triple)
     return taps
 
@@ -173,9 +185,12 @@ def emit(path, ring, ring_poly, ps_taps, columns):
     lines += [
         "  };",
         "",
-        "  // Characteristic polynomial of the ring, for reference",
+        "  // Characteristic polynomial of the ring, for reference only: the RTL steps the ring from",
+        "  // the connection table, so the constant is unused there.",
         f"  // {ring_poly}",
+        "  /* verilator lint_off UNUSEDPARAM */",
         f"  localparam logic [PRPG_WIDTH-1:0] RING_CHAR_POLY = 64'h{ring_terms:016x};",
+        "  /* verilator lint_on UNUSEDPARAM */",
         "",
         "  // MISR feedback polynomial, bit i is the coefficient of x^i (x^64 implied)",
         f"  localparam logic [MISR_WIDTH-1:0] MISR_POLY = 64'h{poly_word(MISR_TAPS):016x};",
@@ -207,6 +222,7 @@ def emit(path, ring, ring_poly, ps_taps, columns):
     lines += ["  };", "", "endpackage", ""]
     with open(path, "w", encoding="ascii") as out:
         out.write("\n".join(lines))
+    subprocess.run(["verible-verilog-format", "--inplace", path], check=True)
 
 
 def main():
@@ -219,8 +235,9 @@ def main():
     print(f"ring polynomial {ring_poly}")
     print(f"ring feedback XORs {len(ring)}, connections {ring}")
     print(f"longest feedback span {max(ring_span(src, dst) for src, dst in ring)} flops")
-    rng = random.Random(SEED)
-    emit(args.output, ring, ring_poly, phase_shifter(rng), compactor_columns(rng))
+    # Each table draws from its own stream, so a change to one leaves the other alone
+    emit(args.output, ring, ring_poly, phase_shifter(random.Random(SEED)),
+         compactor_columns(random.Random(SEED + 1)))
 
 
 if __name__ == "__main__":

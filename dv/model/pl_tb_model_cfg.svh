@@ -1,6 +1,10 @@
 // Configuration decode, capture placement, overhead and the START/APPLY checks
 class pl_tb_model_cfg;
 
+  // Shortest load accepted at START. Only the model's own unit test lowers it, to work through
+  // small timelines by hand.
+  static int unsigned min_chain_len = MIN_CHAIN_LEN;
+
   static function pl_tb_run_t decode_run(bit [31:0] cfg_mode, bit [31:0] cfg_chain,
                                          bit [31:0] cfg_patterns, bit [31:0] cfg_interval,
                                          bit [31:0] seed_lo, bit [31:0] seed_hi);
@@ -105,7 +109,7 @@ class pl_tb_model_cfg;
   // Configuration checks, first failing one wins. APPLY runs the pattern-level ones only.
   static function err_code_e check(pl_tb_run_t run, pl_tb_pat_t pat, bit hold_latch_en,
                                    bit decomp_en, bit mask_en, int unsigned not_built,
-                                   bit is_apply);
+                                   bit is_apply, launch_mode_e active_mode = MODE_LOC);
     bit channels = run.topup || run.scanout || pat.ppm;
     bit [3:0] short_se = '0;
     bit [3:0] short_hu = '0;
@@ -123,14 +127,15 @@ class pl_tb_model_cfg;
     if (run.scanout) used |= NB_SCANOUT;
 
     if (pat.mode == MODE_RSV) return ERR_MODE_INVALID;
+    if (is_apply && pat.mode != active_mode) return ERR_MODE_INVALID;
     if (pat.mode == MODE_ES && !hold_latch_en) return ERR_NO_HOLD_LATCH;
     if (channels && !decomp_en) return ERR_NO_DECOMP;
     if (pat.ppm && !mask_en) return ERR_NO_MASK;
     if ((used & not_built) != 0) return ERR_NOT_BUILT;
     if (pat.divider == 0 || pat.divider > MAX_DIVIDER) return ERR_DIVIDER;
     if (pat.divider == 1 && channels) return ERR_CHAN_DIVIDER;
-    if (!is_apply && (run.chain_len == 0 || run.chain_len > MAX_CHAIN_LEN)) return ERR_CHAIN_LEN;
-    if (run.chain_len == 1 && pat.mode == MODE_LOS) return ERR_CHAIN_LEN;
+    if (!is_apply && (run.chain_len < min_chain_len || run.chain_len > MAX_CHAIN_LEN))
+      return ERR_CHAIN_LEN;
     if ((pat.ppm && run.chain_len < MIN_LEN_PPM) || (run.topup && run.chain_len < MIN_LEN_SEED))
       return ERR_LEN_CHANNEL;
     if (!is_apply && run.patterns == 0) return ERR_PATTERN_COUNT;

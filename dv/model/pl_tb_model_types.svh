@@ -12,6 +12,9 @@ localparam int unsigned NB_SCANOUT = 32;
 localparam int unsigned DEMO_CHAINS = 16;
 localparam int unsigned DEMO_CHAIN_LEN = 250;
 
+// Shortest load the specification accepts (Checks, CHAIN_LEN)
+localparam int unsigned MIN_CHAIN_LEN = 5;
+
 typedef enum int {
   DEMO_ORACLE,
   DEMO_UNKNOWN

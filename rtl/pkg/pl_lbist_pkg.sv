@@ -17,7 +17,6 @@ package pl_lbist_pkg;
 
   // Field widths
   localparam int unsigned CHAIN_LEN_W = 9;
-  localparam int unsigned SHIFT_IDX_W = 8;
   localparam int unsigned DIV_W = 4;
   localparam int unsigned SETTLE_W = 3;
   localparam int unsigned SPACING_W = 2;
@@ -37,10 +36,12 @@ package pl_lbist_pkg;
 
   // Run timeline constants, in run cycles (run cycle 0 follows the START access)
   localparam int unsigned RUN_CHECK_CYCLES = 3;
-  localparam int unsigned RUN_SEED_LOAD_CYCLE = 3;
   localparam int unsigned RUN_FIRST_PULSE = 8;
   localparam int unsigned RUN_FIRST_PULSE_TOPUP = 16;
+  // The reference model reads the timeline constants too, and the RTL does not need this one.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned RUN_SEED_BEAT_CYCLE = 4;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned SIG_LATENCY = 3;
   localparam int unsigned DONE_LATENCY = 6;
 
@@ -64,15 +65,15 @@ package pl_lbist_pkg;
 
   // Pattern-level fields, taken at START and at an APPLY boundary
   typedef struct packed {
-    launch_mode_e                                mode;
-    logic [DIV_W-1:0]                            divider;
-    logic [NUM_DOMAINS-1:0]                      domain_en;
-    logic [NUM_DOMAINS-1:0][SPACING_W-1:0]       spacing_m1;
-    logic [SETTLE_W-1:0]                         se_settle;
-    logic [SETTLE_W-1:0]                         hu_settle;
-    logic                                        stagger_en;
-    logic                                        ppm_en;
-    logic [NUM_CHAINS-1:0]                       static_mask;
+    launch_mode_e                          mode;
+    logic [DIV_W-1:0]                      divider;
+    logic [NUM_DOMAINS-1:0]                domain_en;
+    logic [NUM_DOMAINS-1:0][SPACING_W-1:0] spacing_m1;
+    logic [SETTLE_W-1:0]                   se_settle;
+    logic [SETTLE_W-1:0]                   hu_settle;
+    logic                                  stagger_en;
+    logic                                  ppm_en;
+    logic [NUM_CHAINS-1:0]                 static_mask;
   } pat_cfg_t;
 
   // Capture schedule derived from the pattern-level fields, copied with them

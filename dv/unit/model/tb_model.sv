@@ -117,9 +117,9 @@ module tb_model;
     expect_eq("MISR shift of bit 0", pl_tb_misr_shift(64'h1), 64'h2);
     expect_eq("MISR takes output 15 on bit 60", pl_tb_misr_step('0, 16'h8000), 64'h1 << 60);
     expect_eq("MISR takes output 1 on bit 4", pl_tb_misr_step('0, 16'h0002), 64'h10);
-    expect_eq("compactor of chain 0", pl_tb_compact(256'h1, '0), 16'h0805);
+    expect_eq("compactor of chain 0", pl_tb_compact(256'h1, '0), 16'h0910);
     expect_eq("compactor of chain 0 masked", pl_tb_compact(256'h1, 256'h1), 16'h0);
-    expect_eq("compactor of chains 0 and 1", pl_tb_compact(256'h3, '0), 16'h0805 ^ 16'h0482);
+    expect_eq("compactor of chains 0 and 1", pl_tb_compact(256'h3, '0), 16'h0910 ^ 16'h0015);
     for (int c = 0; c < NUM_CHAINS; c++) begin
       expect_eq($sformatf("compactor column %0d weight", c), $countones(COMPACT_COLS[c]), 3);
     end
@@ -205,7 +205,9 @@ module tb_model;
                ERR_CHAIN_LEN);
     check_case("length 1 in LOS", mode_word(MODE_LOS, 2, 0, 0, 0), 4'hf, 1, 4, 2, 1, 1, 1, 0,
                ERR_CHAIN_LEN);
-    check_case("length 1 in LOC", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 1, 4, 2, 1, 1, 1, 0,
+    check_case("length 4 in LOC", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 4, 4, 2, 1, 1, 1, 0,
+               ERR_CHAIN_LEN);
+    check_case("length 5 in LOC", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 5, 4, 2, 1, 1, 1, 0,
                ERR_NONE);
     check_case("masks at length 39", mode_word(MODE_LOC, 2, 0, 0, 0) | (1 << PPM_BIT), 4'hf, 39, 4,
                2, 1, 1, 1, 0, ERR_LEN_CHANNEL);
@@ -253,53 +255,53 @@ module tb_model;
 
   //--------------------------------------------------------------------------------------------
 
-  // LOC at L = 4, D = 2, SE_SETTLE = 1, domain 0 with spacing 1, two patterns of one interval
+  // LOC at L = 5, D = 2, SE_SETTLE = 1, domain 0 with spacing 1, two patterns of one interval
   task automatic test_loc_timeline();
     pl_tb_model m = small_run(
-        mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 4, 2, 1
+        mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 5, 2, 1
     );
     bit [3:0] gate[int];
     bit [3:0] se_low[int];
     bit [3:0] hu_low[int];
-    int shift_cycles[$] = '{8, 10, 12, 14, 19, 21, 23, 25, 30, 32, 34, 36};
+    int shift_cycles[$] = '{8, 10, 12, 14, 16, 21, 23, 25, 27, 29, 34, 36, 38, 40, 42};
     bit [63:0] state = 64'h1;
 
     m.predict();
     expect_eq("LOC start", m.start_error, ERR_NONE);
     foreach (shift_cycles[i]) gate[shift_cycles[i]] = 4'hf;
     foreach (shift_cycles[i]) gate[shift_cycles[i]] = 4'hf;
-    gate[16] = 4'h1;
-    gate[17] = 4'h1;
-    gate[27] = 4'h1;
-    gate[28] = 4'h1;
-    for (int r = 15; r <= 17; r++) se_low[r] = 4'h1;
-    for (int r = 26; r <= 28; r++) se_low[r] = 4'h1;
+    gate[18] = 4'h1;
+    gate[19] = 4'h1;
+    gate[31] = 4'h1;
+    gate[32] = 4'h1;
+    for (int r = 17; r <= 19; r++) se_low[r] = 4'h1;
+    for (int r = 30; r <= 32; r++) se_low[r] = 4'h1;
     expect_timeline("LOC", m, 50, gate, se_low, hu_low);
 
-    expect_eq("LOC strobes", m.strobes.size(), 12);
+    expect_eq("LOC strobes", m.strobes.size(), 15);
     foreach (shift_cycles[i]) begin
       expect_eq($sformatf("LOC strobe %0d cycle", i), m.strobes[i].cycle, m.abs_cycle(
                 shift_cycles[i]));
-      expect_eq($sformatf("LOC strobe %0d compacted", i), m.strobes[i].compact, i >= 4);
+      expect_eq($sformatf("LOC strobe %0d compacted", i), m.strobes[i].compact, i >= 5);
       expect_vec($sformatf("LOC strobe %0d slice", i), m.strobes[i].slice, pl_tb_slice(state));
       state = pl_tb_ring_step(state);
     end
     expect_eq("LOC strobe 1 chain 2", m.strobes[1].slice[2], 1);
 
     expect_eq("LOC signatures", m.sigs.size(), 2);
-    expect_eq("LOC signature 0 cycle", m.sigs[0].cycle, m.abs_cycle(28));
+    expect_eq("LOC signature 0 cycle", m.sigs[0].cycle, m.abs_cycle(32));
     expect_eq("LOC signature 0 index", m.sigs[0].index, 0);
-    expect_eq("LOC signature 1 cycle", m.sigs[1].cycle, m.abs_cycle(39));
+    expect_eq("LOC signature 1 cycle", m.sigs[1].cycle, m.abs_cycle(45));
     expect_eq("LOC signature 1 index", m.sigs[1].index, 1);
     expect_eq("LOC busy from", m.busy_cycle, 104);
-    expect_eq("LOC end", m.end_cycle, m.abs_cycle(42));
-    expect_eq("LOC run cycles", m.run_cycles, 42);
+    expect_eq("LOC end", m.end_cycle, m.abs_cycle(48));
+    expect_eq("LOC run cycles", m.run_cycles, 48);
     expect_eq("LOC patterns", m.pattern_end, 2);
     expect_eq("LOC result", m.result_end, 32'h0001_0000);
     expect_eq("LOC pass", m.pass_end, 1);
     expect_eq("LOC done irq", m.irq_status_end, 4'b1001);
     expect_eq("LOC MISR zero after the last interval", m.misr_end, 0);
-    expect_eq("LOC commit", m.events[1].commit, 26);
+    expect_eq("LOC commit", m.events[1].commit, 30);
   endtask
 
   // LOC with the placement example: spacings 2, 1, 1, 1 staggered
@@ -809,6 +811,9 @@ module tb_model;
     test_misr();
     test_placement();
     test_checks();
+
+    // The timelines below were worked out by hand on loads shorter than the block accepts
+    pl_tb_model_cfg::min_chain_len = 1;
     test_loc_timeline();
     test_stagger_timeline();
     test_los_timeline();
