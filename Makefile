@@ -4,6 +4,8 @@
 # make elab    Yosys reads the whole design and checks latches, loops and drivers
 # make test    unit tests and top-level tests, with a closing pass/fail count
 # make mutants the one-line RTL faults of the units listed in MUTANT_UNITS
+# make synth   flow synthesis and slow-corner timing (needs FLOW_HOME)
+# make encode  top-up encoding measurement
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -33,7 +35,7 @@ BUILD_PARAMS = -GHOLD_LATCH_EN=$${build:0:1} -GDECOMP_EN=$${build:1:1} -GMASK_EN
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	--build-jobs $(JOBS) -O2
 
-.PHONY: all lint elab test venv demo-netlist mutants clean unit-% top-%
+.PHONY: all lint elab test venv demo-netlist mutants synth encode clean unit-% top-%
 
 all: lint elab test
 
@@ -88,6 +90,7 @@ unit-%:
 	  else echo "unit $* FAILED (exit $$rc)"; exit 1; fi
 
 include dv/tests.mk
+include syn/synth.mk
 
 # One-line RTL faults of the units whose own tests pass
 MUTANT_UNITS ?=

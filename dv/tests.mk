@@ -32,6 +32,11 @@ top-%: $(TB_BUILD)/Vtb_top $(DEMO_NETLIST) venv
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "top $$name seed $$seed passed"; \
 	  else echo "top $$name seed $$seed FAILED (exit $$rc)"; exit 1; fi
 
+# Top-up encoding target of the requirements
+encode: venv
+	$(PYTHON) scripts/encode_cubes.py --self-test
+	$(PYTHON) scripts/encode_cubes.py
+
 # Every test runs; the closing line counts them
 test:
 	@mkdir -p $(BUILD); rm -f $(BUILD)/test_results.txt; \
@@ -39,6 +44,8 @@ test:
 	  if $(MAKE) --no-print-directory unit-$$unit; then echo "pass unit-$$unit" >> $(BUILD)/test_results.txt; \
 	  else echo "fail unit-$$unit" >> $(BUILD)/test_results.txt; fi; \
 	done; \
+	if $(MAKE) --no-print-directory encode; then echo "pass encode" >> $(BUILD)/test_results.txt; \
+	else echo "fail encode" >> $(BUILD)/test_results.txt; fi; \
 	for case in $(TOP_TESTS); do \
 	  if $(MAKE) --no-print-directory top-$$case; then echo "pass top-$$case" >> $(BUILD)/test_results.txt; \
 	  else echo "fail top-$$case" >> $(BUILD)/test_results.txt; fi; \

@@ -1,0 +1,51 @@
+# Timing constraints for pl_lbist_top (ASAP7 units: ps, fF)
+
+current_design pl_lbist_top
+
+# Clocks
+create_clock -name i_clk -period 3125 [get_ports i_clk]
+create_clock -name i_tck -period 25000 [get_ports i_tck]
+
+# TCK and i_clk come from unrelated sources. The test data register hands every request and
+# answer across through a held data bus and a two-flop synchronized handshake, so no path between
+# the two clocks is timed.
+set_clock_groups -asynchronous -group [get_clocks i_clk] -group [get_clocks i_tck]
+
+# Port groups
+set clk_inputs [get_ports {i_rst_n i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
+  i_chan_in i_chain_so}]
+set clk_outputs [get_ports {o_pready o_prdata o_pslverr o_chan_in_strobe o_chan_in_kind o_chan_out
+  o_chan_out_valid o_chain_si o_scan_en o_hold_update o_clk_gate_en o_done o_pass o_fail o_irq
+  o_sig_valid o_sig_index o_sig_value}]
+set tck_inputs [get_ports {i_trst_n i_tdr_select i_tdr_capture i_tdr_shift i_tdr_update i_tdi}]
+set tck_outputs [get_ports o_tdo]
+
+# Port electrical environment
+# Every input is driven by a small buffer, and every output sees a few gate inputs and a short wire.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# i_clk ports
+# Every neighbour (APB bridge, partition scan cells, tester channel retiming) launches from and
+# captures into flops. We give the outside 20% of the period (625 ps) for its clock-to-output or
+# setup plus the route to the block edge. The minimum input delay is the clock-to-output of the
+# fastest ASAP7 flop at the fast corner (about 30 ps) with no wire. The minimum output delay is
+# minus the hold time of such a flop, rounded up to 10 ps.
+set_input_delay -max 625 -clock i_clk $clk_inputs
+set_input_delay -min 30 -clock i_clk $clk_inputs
+set_output_delay -max 625 -clock i_clk $clk_outputs
+set_output_delay -min -10 -clock i_clk $clk_outputs
+
+# i_tck ports
+# The TAP controller sits elsewhere on the chip, so we allow it the same 20% of the TCK period
+# (5000 ps). The minimum delays follow the same flop figures as on i_clk.
+set_input_delay -max 5000 -clock i_tck $tck_inputs
+set_input_delay -min 30 -clock i_tck $tck_inputs
+set_output_delay -max 5000 -clock i_tck $tck_outputs
+set_output_delay -min -10 -clock i_tck $tck_outputs
+
+# Reset
+# i_rst_n asserts the block reset at once through the reset synchronizer's output gate and is
+# released only through its two flops. Assertion is asynchronous by design and every flop takes
+# its reset value at the following edges, so no path from the port is timed.
+set_false_path -from [get_ports i_rst_n]
