@@ -38,6 +38,11 @@ Registers (``pl_lbist_regs``)
   behind the RAM wrapper, the coherent 64-bit reads and the interrupt. It turns CTRL writes into
   one-cycle request pulses for the sequencer and holds the TEST_MODE bit.
 
+Test data register (``pl_lbist_tdr``)
+  The TCK-side shift register and the four-phase handshake to the ``i_clk`` side. The register
+  unit serves its requests as a second port of the register file, after APB, with its own holding
+  registers for the 64-bit reads.
+
 Sequencer (``pl_lbist_seq``, ``pl_lbist_cfg_check``)
   Owns the order of events in a run. It checks a configuration at START and APPLY, tells the
   registers when to copy it, runs the prologue, issues one command per event to the clock
@@ -93,8 +98,9 @@ Registers and sequencer
     IRQ_STATUS.ABORTED.
   * The checkpoint table is two 32-bit ``pl_lbist_ram`` instances, one for the low and one for
     the high words, so each word is written on its own. APB reads of the table use read port B
-    from the setup phase, so a later TDR requester must not write the entry being read in that
-    cycle.
+    from the setup phase. A TDR checkpoint read uses port B in a cycle without an APB setup read
+    and completes in the next cycle without an APB access phase, and a write by the other port to
+    the same word in that cycle is forwarded.
   * The active copy resets to the staged reset values, with the schedule 0.
   * The checkpoint table read port for the sequencer: ``i_ckpt_rd_en`` and ``i_ckpt_rd_addr`` in
     cycle *n* give ``o_ckpt_rd_data`` in cycle *n* + 1. APB reads use the other read port, started

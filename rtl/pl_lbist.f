@@ -4,6 +4,7 @@ rtl/pkg/pl_lbist_tables_pkg.sv
 rtl/wrap/pl_lbist_sync2.sv
 rtl/wrap/pl_lbist_rst_sync.sv
 rtl/wrap/pl_lbist_ram.sv
+rtl/pl_lbist_tdr.sv
 rtl/pl_lbist_regs.sv
 rtl/pl_lbist_cfg_check.sv
 rtl/pl_lbist_seq.sv

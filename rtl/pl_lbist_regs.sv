@@ -1,7 +1,9 @@
 // Register block of Passau-LBIST. The APB4 slave has no wait states. We decode the address in the
 // setup phase into a registered one-hot select, so the access phase reads and writes straight from
-// flops. The staged configuration is copied into the active one when the sequencer says so, and
-// the checkpoint table sits in two 32-bit RAMs (low and high words) so each word is written alone.
+// flops. The test data register is a second requester: its access goes in the next cycle without
+// an APB access phase, through the same checks. The staged configuration is copied into the active
+// one when the sequencer says so, and the checkpoint table sits in two 32-bit RAMs (low and high
+// words) so each word is written alone.
 module pl_lbist_regs
   import pl_lbist_pkg::*;
   import pl_lbist_regmap_pkg::*;
@@ -85,8 +87,7 @@ module pl_lbist_regs
     output logic o_irq
 );
 
-  // The TCK side is not part of this release, so CAPABILITY reports it absent.
-  localparam bit TDR_PRESENT = 1'b0;
+  localparam bit TDR_PRESENT = 1'b1;
 
   // Register slots, one per word below 0x080
   localparam int unsigned NUM_SLOTS = 32;
@@ -201,7 +202,29 @@ module pl_lbist_regs
   logic [CKPT_IDX_W-1:0] ckpt_entry_nxt;
   logic [CKPT_IDX_W-1:0] ckpt_entry_r;
 
-  // Access phase
+  // TDR request
+  logic                  tdr_valid;
+  logic                  tdr_write;
+  logic [    ADDR_W-1:0] tdr_addr;
+  logic [    DATA_W-1:0] tdr_wdata;
+  logic [ NUM_SLOTS-1:0] tdr_slot;
+  logic                  tdr_ckpt_sel;
+  logic                  tdr_ckpt_read;
+  logic                  tdr_go;
+  logic                  tdr_fetch;
+  logic                  tdr_fetched_r;
+  logic                  tdr_fwd_nxt;
+  logic                  tdr_fwd_r;
+  logic [    HALF_W-1:0] tdr_fwd_data_r;
+  logic [    HALF_W-1:0] tdr_ckpt_word;
+
+  // Access phase of either port
+  logic                  access;
+  logic                  access_write;
+  logic [ NUM_SLOTS-1:0] access_slot;
+  logic                  access_ckpt;
+  logic                  access_ckpt_high;
+  logic [CKPT_IDX_W-1:0] access_ckpt_entry;
   logic                  unmapped;
   logic                  read_only_write;
   logic                  cfg_locked;
@@ -211,10 +234,11 @@ module pl_lbist_regs
   logic                  read_ok;
   logic [ NUM_SLOTS-1:0] write_slot;
   logic [ NUM_SLOTS-1:0] read_slot;
-  logic [    DATA_W-1:0] read_word       [NUM_SLOTS];
+  logic [    DATA_W-1:0] read_word         [NUM_SLOTS];
   logic [    DATA_W-1:0] read_data;
   logic [    DATA_W-1:0] write_data;
-  logic                  slot_valid;
+  logic [ NUM_SLOTS-1:0] apb_read_slot;
+  logic [ NUM_SLOTS-1:0] tdr_read_slot;
 
   // Register state
   run_cfg_t staged_run_nxt, staged_run_r;
@@ -238,21 +262,30 @@ module pl_lbist_regs
   logic [MISR_WIDTH-1:0] sig_nxt, sig_r;
   logic [CKPT_IDX_W-1:0] sig_index_nxt, sig_index_r;
 
-  // Holding registers of the APB port
+  // Holding registers, one set per port
   logic [HALF_W-1:0] hold_sig_nxt, hold_sig_r;
   logic [HALF_W-1:0] hold_misr_nxt, hold_misr_r;
   logic [HALF_W-1:0] hold_cycles_nxt, hold_cycles_r;
+  logic [HALF_W-1:0] tdr_hold_sig_nxt, tdr_hold_sig_r;
+  logic [HALF_W-1:0] tdr_hold_misr_nxt, tdr_hold_misr_r;
+  logic [HALF_W-1:0] tdr_hold_cycles_nxt, tdr_hold_cycles_r;
 
   // Checkpoint table
-  logic              ckpt_wr_low;
-  logic              ckpt_wr_high;
-  logic              ckpt_rd_low;
-  logic              ckpt_rd_high;
-  logic [HALF_W-1:0] ckpt_low_a;
-  logic [HALF_W-1:0] ckpt_high_a;
-  logic [HALF_W-1:0] ckpt_low_b;
-  logic [HALF_W-1:0] ckpt_high_b;
-  logic [HALF_W-1:0] ckpt_word;
+  logic                  ckpt_wr_low;
+  logic                  ckpt_wr_high;
+  logic                  ckpt_apb_read;
+  logic                  ckpt_rd_low;
+  logic                  ckpt_rd_high;
+  logic [CKPT_IDX_W-1:0] ckpt_rd_entry;
+  logic                  apb_fwd_nxt;
+  logic                  apb_fwd_r;
+  logic [    HALF_W-1:0] apb_fwd_data_r;
+  logic [    HALF_W-1:0] ckpt_word_b;
+  logic [    HALF_W-1:0] ckpt_low_a;
+  logic [    HALF_W-1:0] ckpt_high_a;
+  logic [    HALF_W-1:0] ckpt_low_b;
+  logic [    HALF_W-1:0] ckpt_high_b;
+  logic [    HALF_W-1:0] ckpt_word;
 
   // Setup-phase decode
   // A transfer that waited through reset is still in its access phase when o_pready rises, so the
@@ -274,27 +307,94 @@ module pl_lbist_regs
     ckpt_entry_nxt = i_paddr[CKPT_IDX_W+2:3];
   end
 
-  // Access-phase checks
+  // Test data register
+  pl_lbist_tdr u_tdr (
+      .i_tck        (i_tck),
+      .i_trst_n     (i_trst_n),
+      .i_tdr_select (i_tdr_select),
+      .i_tdr_capture(i_tdr_capture),
+      .i_tdr_shift  (i_tdr_shift),
+      .i_tdr_update (i_tdr_update),
+      .i_tdi        (i_tdi),
+      .o_tdo        (o_tdo),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_req_valid  (tdr_valid),
+      .o_req_write  (tdr_write),
+      .o_req_addr   (tdr_addr),
+      .o_req_wdata  (tdr_wdata),
+      .i_req_done   (tdr_go),
+      .i_rsp_rdata  (read_data),
+      .i_rsp_error  (slave_error)
+  );
+
+  // TDR request decode
   always_comb begin
-    unmapped = access_r && (slot_r == '0) && !ckpt_sel_r;
-    read_only_write = access_r && write_r && ((slot_r & SLOT_READ_ONLY) != '0);
-    cfg_locked = access_r && write_r && ((slot_r & SLOT_STAGED) != '0) &&
-        (i_checking || i_apply_pending);
-    ckpt_locked = access_r && write_r && ckpt_sel_r && (i_busy || i_checking);
-    slave_error = unmapped || read_only_write || cfg_locked || ckpt_locked;
-    write_ok = access_r && write_r && !slave_error;
-    read_ok = access_r && !write_r && !slave_error;
-    write_slot = write_ok ? slot_r : '0;
-    read_slot = read_ok ? slot_r : '0;
+    tdr_slot = '0;
+    if ((tdr_addr[ADDR_W-1:SLOT_W+2] == '0) && (tdr_addr[1:0] == 2'b00)) begin
+      tdr_slot = (NUM_SLOTS'(1) << tdr_addr[SLOT_W+1:2]) & SLOT_MAPPED;
+    end
+    tdr_ckpt_sel = (tdr_addr[ADDR_W-1:8] == REG_CHECKPOINT0[ADDR_W-1:8]) &&
+        (tdr_addr[1:0] == 2'b00);
+    tdr_ckpt_read = tdr_valid && !tdr_write && tdr_ckpt_sel;
   end
 
-  assign write_data   = i_pwdata;
+  // TDR slot and checkpoint fetch
+  // A TDR checkpoint read takes read port B in a cycle in which the APB setup phase does not, and
+  // completes in the next cycle without an APB access phase. An APB write to the same word in the
+  // fetch cycle is forwarded, because the RAM returns the old data on that collision.
+  always_comb begin
+    ckpt_apb_read = apb_setup && ckpt_page;
+    tdr_go = tdr_valid && !access_r && (!tdr_ckpt_read || tdr_fetched_r);
+    tdr_fetch = tdr_ckpt_read && !tdr_go && !ckpt_apb_read;
+  end
+
+  // Access of either port
+  always_comb begin
+    access = access_r || tdr_go;
+    access_write = access_r ? write_r : tdr_write;
+    access_slot = '0;
+    if (access_r) begin
+      access_slot = slot_r;
+    end else if (tdr_go) begin
+      access_slot = tdr_slot;
+    end
+    access_ckpt = access_r ? ckpt_sel_r : tdr_go && tdr_ckpt_sel;
+    access_ckpt_high = access_r ? ckpt_high_r : tdr_addr[2];
+    access_ckpt_entry = access_r ? ckpt_entry_r : tdr_addr[CKPT_IDX_W+2:3];
+  end
+
+  // Access checks
+  always_comb begin
+    unmapped = access && (access_slot == '0) && !access_ckpt;
+    read_only_write = access && access_write && ((access_slot & SLOT_READ_ONLY) != '0);
+    cfg_locked = access && access_write && ((access_slot & SLOT_STAGED) != '0) &&
+        (i_checking || i_apply_pending);
+    ckpt_locked = access && access_write && access_ckpt && (i_busy || i_checking);
+    slave_error = unmapped || read_only_write || cfg_locked || ckpt_locked;
+    write_ok = access && access_write && !slave_error;
+    read_ok = access && !access_write && !slave_error;
+    write_slot = write_ok ? access_slot : '0;
+    read_slot = read_ok ? access_slot : '0;
+    apb_read_slot = access_r ? read_slot : '0;
+    tdr_read_slot = access_r ? '0 : read_slot;
+  end
+
+  assign write_data = access_r ? i_pwdata : tdr_wdata;
 
   // Checkpoint table
-  assign ckpt_wr_low  = write_ok && ckpt_sel_r && !ckpt_high_r;
-  assign ckpt_wr_high = write_ok && ckpt_sel_r && ckpt_high_r;
-  assign ckpt_rd_low  = apb_setup && ckpt_page && !i_paddr[2];
-  assign ckpt_rd_high = apb_setup && ckpt_page && i_paddr[2];
+  assign ckpt_wr_low = write_ok && access_ckpt && !access_ckpt_high;
+  assign ckpt_wr_high = write_ok && access_ckpt && access_ckpt_high;
+  assign ckpt_rd_entry = ckpt_apb_read ? ckpt_entry_nxt : tdr_addr[CKPT_IDX_W+2:3];
+  assign ckpt_rd_low = ckpt_apb_read ? !i_paddr[2] : tdr_fetch && !tdr_addr[2];
+  assign ckpt_rd_high = ckpt_apb_read ? i_paddr[2] : tdr_fetch && tdr_addr[2];
+
+  // A TDR write in the APB setup cycle lands before the APB access phase, so the APB read of that
+  // word takes the write data instead of the old RAM output.
+  assign apb_fwd_nxt = ckpt_apb_read && write_ok && access_ckpt &&
+      (access_ckpt_entry == ckpt_entry_nxt) && (access_ckpt_high == i_paddr[2]);
+  assign tdr_fwd_nxt = tdr_fetch && write_ok && access_ckpt &&
+      (access_ckpt_entry == tdr_addr[CKPT_IDX_W+2:3]) && (access_ckpt_high == tdr_addr[2]);
 
   pl_lbist_ram #(
       .WIDTH (HALF_W),
@@ -303,13 +403,13 @@ module pl_lbist_regs
   ) u_ckpt_low (
       .i_clk      (i_clk),
       .i_wr_en    (ckpt_wr_low),
-      .i_wr_addr  (ckpt_entry_r),
+      .i_wr_addr  (access_ckpt_entry),
       .i_wr_data  (write_data),
       .i_rd_en_a  (i_ckpt_rd_en),
       .i_rd_addr_a(i_ckpt_rd_addr),
       .o_rd_data_a(ckpt_low_a),
       .i_rd_en_b  (ckpt_rd_low),
-      .i_rd_addr_b(ckpt_entry_nxt),
+      .i_rd_addr_b(ckpt_rd_entry),
       .o_rd_data_b(ckpt_low_b)
   );
 
@@ -320,18 +420,20 @@ module pl_lbist_regs
   ) u_ckpt_high (
       .i_clk      (i_clk),
       .i_wr_en    (ckpt_wr_high),
-      .i_wr_addr  (ckpt_entry_r),
+      .i_wr_addr  (access_ckpt_entry),
       .i_wr_data  (write_data),
       .i_rd_en_a  (i_ckpt_rd_en),
       .i_rd_addr_a(i_ckpt_rd_addr),
       .o_rd_data_a(ckpt_high_a),
       .i_rd_en_b  (ckpt_rd_high),
-      .i_rd_addr_b(ckpt_entry_nxt),
+      .i_rd_addr_b(ckpt_rd_entry),
       .o_rd_data_b(ckpt_high_b)
   );
 
   assign o_ckpt_rd_data = {ckpt_high_a, ckpt_low_a};
-  assign ckpt_word = ckpt_high_r ? ckpt_high_b : ckpt_low_b;
+  assign ckpt_word_b = access_ckpt_high ? ckpt_high_b : ckpt_low_b;
+  assign tdr_ckpt_word = tdr_fwd_r ? tdr_fwd_data_r : ckpt_word_b;
+  assign ckpt_word = access_r ? (apb_fwd_r ? apb_fwd_data_r : ckpt_word_b) : tdr_ckpt_word;
 
   // Interrupt status
   // DONE and ABORTED count from the cycle in which their status bit rises, so that IRQ_STATUS
@@ -445,9 +547,14 @@ module pl_lbist_regs
       sig_index_nxt = i_sig_index;
     end
 
-    hold_sig_nxt = read_slot[SLOT_SIG_LO] ? sig_r[HALF_W+:HALF_W] : hold_sig_r;
-    hold_misr_nxt = read_slot[SLOT_MISR_LO] ? i_misr[HALF_W+:HALF_W] : hold_misr_r;
-    hold_cycles_nxt = read_slot[SLOT_CYCLES_LO] ? i_run_cycles[HALF_W+:HALF_W] : hold_cycles_r;
+    hold_sig_nxt = apb_read_slot[SLOT_SIG_LO] ? sig_r[HALF_W+:HALF_W] : hold_sig_r;
+    hold_misr_nxt = apb_read_slot[SLOT_MISR_LO] ? i_misr[HALF_W+:HALF_W] : hold_misr_r;
+    hold_cycles_nxt = apb_read_slot[SLOT_CYCLES_LO] ? i_run_cycles[HALF_W+:HALF_W] : hold_cycles_r;
+
+    tdr_hold_sig_nxt = tdr_read_slot[SLOT_SIG_LO] ? sig_r[HALF_W+:HALF_W] : tdr_hold_sig_r;
+    tdr_hold_misr_nxt = tdr_read_slot[SLOT_MISR_LO] ? i_misr[HALF_W+:HALF_W] : tdr_hold_misr_r;
+    tdr_hold_cycles_nxt =
+        tdr_read_slot[SLOT_CYCLES_LO] ? i_run_cycles[HALF_W+:HALF_W] : tdr_hold_cycles_r;
   end
 
   // Read mux
@@ -495,11 +602,11 @@ module pl_lbist_regs
     end
 
     read_word[SLOT_SIG_LO] = sig_r[0+:HALF_W];
-    read_word[SLOT_SIG_HI] = hold_sig_r;
+    read_word[SLOT_SIG_HI] = access_r ? hold_sig_r : tdr_hold_sig_r;
     read_word[SLOT_MISR_LO] = i_misr[0+:HALF_W];
-    read_word[SLOT_MISR_HI] = hold_misr_r;
+    read_word[SLOT_MISR_HI] = access_r ? hold_misr_r : tdr_hold_misr_r;
     read_word[SLOT_CYCLES_LO] = i_run_cycles[0+:HALF_W];
-    read_word[SLOT_CYCLES_HI] = hold_cycles_r;
+    read_word[SLOT_CYCLES_HI] = access_r ? hold_cycles_r : tdr_hold_cycles_r;
     read_word[SLOT_PATTERN][PATTERN_W-1:0] = i_pattern_index;
 
     read_word[SLOT_RESULT][RES_FAIL_COUNT_LSB+:FAIL_COUNT_W] = i_fail_count;
@@ -515,7 +622,7 @@ module pl_lbist_regs
         read_data = read_data | read_word[slot];
       end
     end
-    if (read_ok && ckpt_sel_r) begin
+    if (read_ok && access_ckpt) begin
       read_data = read_data | ckpt_word;
     end
   end
@@ -550,6 +657,14 @@ module pl_lbist_regs
       hold_sig_r <= '0;
       hold_misr_r <= '0;
       hold_cycles_r <= '0;
+      tdr_hold_sig_r <= '0;
+      tdr_hold_misr_r <= '0;
+      tdr_hold_cycles_r <= '0;
+      tdr_fetched_r <= 1'b0;
+      tdr_fwd_r <= 1'b0;
+      tdr_fwd_data_r <= '0;
+      apb_fwd_r <= 1'b0;
+      apb_fwd_data_r <= '0;
     end else begin
       pready_r <= 1'b1;
       access_r <= access_nxt;
@@ -578,13 +693,21 @@ module pl_lbist_regs
       hold_sig_r <= hold_sig_nxt;
       hold_misr_r <= hold_misr_nxt;
       hold_cycles_r <= hold_cycles_nxt;
+      tdr_hold_sig_r <= tdr_hold_sig_nxt;
+      tdr_hold_misr_r <= tdr_hold_misr_nxt;
+      tdr_hold_cycles_r <= tdr_hold_cycles_nxt;
+      tdr_fetched_r <= tdr_fetch;
+      tdr_fwd_r <= tdr_fwd_nxt;
+      tdr_fwd_data_r <= write_data;
+      apb_fwd_r <= apb_fwd_nxt;
+      apb_fwd_data_r <= write_data;
     end
   end
 
   // Outputs
   assign o_pready = pready_r;
-  assign o_prdata = read_data;
-  assign o_pslverr = slave_error;
+  assign o_prdata = access_r ? read_data : '0;
+  assign o_pslverr = access_r && slave_error;
   assign o_staged_run = staged_run_r;
   assign o_staged_pat = staged_pat_r;
   assign o_active_run = active_run_r;
@@ -596,26 +719,13 @@ module pl_lbist_regs
   assign o_test_mode = test_mode_r;
   assign o_irq = irq_r;
 
-  // TCK side not built: the port list stays and TDO is held low.
-  assign o_tdo = 1'b0;
-
   // Ignored inputs
-  // The APB strobes and protection are ignored by definition, and the TDR inputs wait for the
-  // TCK side. Lint would otherwise flag them as unused.
+  // The APB strobes and protection are ignored by definition. Lint would otherwise flag them.
   logic unused_inputs;
-  assign unused_inputs = ^{
-    i_pstrb,
-    i_pprot,
-    i_tck,
-    i_trst_n,
-    i_tdr_select,
-    i_tdr_capture,
-    i_tdr_shift,
-    i_tdr_update,
-    i_tdi
-  };
+  assign unused_inputs = ^{i_pstrb, i_pprot};
 
 `ifndef SYNTHESIS
+  logic slot_valid;
   assign slot_valid = $onehot({slot_r, ckpt_sel_r});
 
   // Verible breaks sampled-value calls over several lines, so this block keeps its own layout.
@@ -672,20 +782,40 @@ module pl_lbist_regs
   // Holding registers take the high word seen by the low-word read
   a_hold_sig :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_slot[SLOT_SIG_LO] |=> hold_sig_r == $past(sig_r[HALF_W+:HALF_W]));
+      apb_read_slot[SLOT_SIG_LO] |=> hold_sig_r == $past(sig_r[HALF_W+:HALF_W]));
 
   a_hold_misr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_slot[SLOT_MISR_LO] |=> hold_misr_r == $past(i_misr[HALF_W+:HALF_W]));
+      apb_read_slot[SLOT_MISR_LO] |=> hold_misr_r == $past(i_misr[HALF_W+:HALF_W]));
 
   a_hold_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_slot[SLOT_CYCLES_LO] |=> hold_cycles_r == $past(i_run_cycles[HALF_W+:HALF_W]));
+      apb_read_slot[SLOT_CYCLES_LO] |=> hold_cycles_r == $past(i_run_cycles[HALF_W+:HALF_W]));
 
   a_hold_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !read_slot[SLOT_SIG_LO] && !read_slot[SLOT_MISR_LO] && !read_slot[SLOT_CYCLES_LO] |=>
+      !apb_read_slot[SLOT_SIG_LO] && !apb_read_slot[SLOT_MISR_LO] &&
+      !apb_read_slot[SLOT_CYCLES_LO] |=>
       $stable(hold_sig_r) && $stable(hold_misr_r) && $stable(hold_cycles_r));
+
+  a_tdr_hold_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !tdr_read_slot[SLOT_SIG_LO] && !tdr_read_slot[SLOT_MISR_LO] &&
+      !tdr_read_slot[SLOT_CYCLES_LO] |=>
+      $stable(tdr_hold_sig_r) && $stable(tdr_hold_misr_r) && $stable(tdr_hold_cycles_r));
+
+  // TDR arbitration
+  a_tdr_after_apb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tdr_go |-> !access_r);
+
+  a_tdr_not_starved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tdr_valid |-> ##[0:2] tdr_go);
+
+  a_tdr_fetch_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tdr_fetch |-> !ckpt_apb_read);
 
   // ERROR holds a code exactly while IRQ_STATUS.ERROR is set
   a_error_code_valid :

@@ -380,9 +380,10 @@ module tb_regs;
     pstrb <= 4'(rand64());
     pprot <= 3'(rand64());
 
-    // Ignored TDR inputs carry noise
+    // The TCK side sits in reset here, so its inputs carry noise and TDO must stay low. The TDR
+    // has its own unit test.
     tck <= 1'(rand64());
-    trst_n <= 1'(rand64());
+    trst_n <= 1'b0;
     tdr_select <= 1'(rand64());
     tdr_capture <= 1'(rand64());
     tdr_shift <= 1'(rand64());
@@ -612,7 +613,7 @@ module tb_regs;
       4'(4 - (b % 4)),
       4'(1 + (b % 4)),
       4'd0,
-      1'b0,
+      1'b1,
       1'((b / 4) % 2),
       1'((b / 2) % 2),
       1'(b % 2)
@@ -1320,8 +1321,12 @@ module tb_regs;
     rst_top_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
+    trst_n = 1'b0;
+    tck = 1'b0;
+    #1 tck = 1'b1;
+    #1 tck = 1'b0;
     reset_request = 5;
-    models_ready = 1'b1;
+    models_ready  = 1'b1;
     while (reset_request > 0) @(posedge clk);
     wait_cycles(3);
 

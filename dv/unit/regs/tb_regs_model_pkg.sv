@@ -206,7 +206,7 @@ package tb_regs_model_pkg;
 
     function bit [31:0] capability();
       return {
-        8'd32, 4'd0, 4'd4, 4'(hu_pipe), 4'(se_pipe), 4'd0, 1'b0, mask_en, decomp_en, hold_latch_en
+        8'd32, 4'd0, 4'd4, 4'(hu_pipe), 4'(se_pipe), 4'd0, 1'b1, mask_en, decomp_en, hold_latch_en
       };
     endfunction
 
