@@ -1,0 +1,107 @@
+// Yosys gate primitives renamed to the kyupy primitive cells
+module \$_BUF_ (
+    input  A,
+    output Y
+);
+  BUF1 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .o (Y)
+  );
+endmodule
+
+module \$_NOT_ (
+    input  A,
+    output Y
+);
+  INV1 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .o (Y)
+  );
+endmodule
+
+module \$_AND_ (
+    input  A,
+    input  B,
+    output Y
+);
+  AND2 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .i1(B),
+      .o (Y)
+  );
+endmodule
+
+module \$_NAND_ (
+    input  A,
+    input  B,
+    output Y
+);
+  NAND2 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .i1(B),
+      .o (Y)
+  );
+endmodule
+
+module \$_OR_ (
+    input  A,
+    input  B,
+    output Y
+);
+  OR2 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .i1(B),
+      .o (Y)
+  );
+endmodule
+
+module \$_NOR_ (
+    input  A,
+    input  B,
+    output Y
+);
+  NOR2 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .i1(B),
+      .o (Y)
+  );
+endmodule
+
+module \$_XOR_ (
+    input  A,
+    input  B,
+    output Y
+);
+  XOR2 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .i1(B),
+      .o (Y)
+  );
+endmodule
+
+module \$_XNOR_ (
+    input  A,
+    input  B,
+    output Y
+);
+  XNOR2 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .i1(B),
+      .o (Y)
+  );
+endmodule
+
+// kyupy MUX21 selects i1 when i2 is high
+module \$_MUX_ (
+    input  A,
+    input  B,
+    input  S,
+    output Y
+);
+  MUX21 _TECHMAP_REPLACE_ (
+      .i0(A),
+      .i1(B),
+      .i2(S),
+      .o (Y)
+  );
+endmodule
