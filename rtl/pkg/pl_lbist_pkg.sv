@@ -30,6 +30,7 @@ package pl_lbist_pkg;
 
   // Limits
   localparam int unsigned MAX_DIVIDER = 8;
+  localparam int unsigned MIN_LOAD_LEN = 5;
   localparam int unsigned MAX_OVERHEAD = 12;
   localparam int unsigned MIN_LEN_PPM = 40;
   localparam int unsigned MIN_LEN_SEED = 8;
