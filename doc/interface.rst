@@ -357,7 +357,8 @@ Configuration
 -------------
 
 The ``CFG_*`` and ``STATIC_MASK*`` registers form the staged configuration. Software writes them in
-any order. The block runs on an active copy:
+any order. The block runs on an active copy, which resets to the staged reset values (so the settle
+windows are 0 until the first START):
 
 * START copies every staged field into the active copy.
 * APPLY copies the pattern-level fields at the next pattern boundary, all in one cycle.
@@ -388,7 +389,7 @@ APPLY
   APPLY_PENDING is set from cycle *a* + 3 until the copy. The copy is made at the end of the next
   pattern boundary *K* with *K* >= *a* + 3 (see the run timeline), and APPLY_PENDING clears in
   cycle *K* + 1. If the run ends first, APPLY_PENDING clears when BUSY clears and nothing is
-  copied. An APPLY while not BUSY has no effect.
+  copied. An APPLY while not BUSY has no effect. Once an ABORT acts, no APPLY copy is made.
 
 Errors
   A refused START or APPLY latches its error code in ERROR and sets IRQ_STATUS.ERROR by cycle
@@ -487,7 +488,8 @@ Exit (idle, request 1 to 0)
 Exit while BUSY
   Clearing the request while BUSY acts as an ABORT written in cycle *a*. When the run has ended
   (BUSY low in cycle *y*), the exit sequence follows as if the request had been written in cycle
-  *y* - 2.
+  *y* - 2. Clearing the request during the START check lets the run start and
+  aborts it as if the clear had been written in run cycle 2.
 
 Entry while an exit is in progress, or exit while an entry is in progress, waits for the current
 sequence to finish and then starts the opposite one in the first cycle of the state reached, as
@@ -803,7 +805,7 @@ Resets
   clocked, and the partition state is void after an interrupted test. No pulse is ever cut short.
 
 ``i_trst_n``
-  Resets the TCK side only: the shift register, the pending request and the sticky flags. A
+  Must be asserted once after power-on before the TCK side is used. Resets the TCK side only: the shift register, the pending request and the sticky flags. A
   request that the ``i_clk`` side has already started finishes there, and its answer is dropped.
 
 Test data register
@@ -852,12 +854,28 @@ Response word, captured:
    * - 46:15
      - read data
 
-Update-DR hands a read or write to the ``i_clk`` side through a request toggle, two-flop
-synchronizers and a held data bus. The answer returns the same way. Capture-DR loads the response:
-done is set if the last request has been answered and not yet captured, busy if it is still in
-flight. An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. The
-clock-side-reset flag is set by an ``i_clk`` reset and stays set until a capture has reported it.
-After an ``i_clk`` reset the clock side takes no request until the request toggle is seen idle, so
-a held request is never run twice. A request needs at least 5 TCK cycles in Run-Test/Idle between
-Update-DR and the next Capture-DR to report done at 40 MHz TCK. A capture before that reports busy,
-and the tester polls with no-op words, which return the answer once it is there.
+Update-DR hands a read or write to the ``i_clk`` side through a four-phase handshake: a request
+level beside a held data bus, answered by an acknowledge level beside a held answer bus, each level
+crossing through two-flop synchronizers. The request is taken at the rising TCK edge that leaves
+Update-DR. Capture-DR loads the response: done is set if the last request has been answered and
+not yet captured, busy if it is still in flight. Error, tag and read data read 0 unless done is
+set, and the read data of a write is 0. No-op words (op 0 and 3) never start an access or set
+overrun.
+
+An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. The
+clock-side-reset flag is set by an ``i_clk`` reset, stays set while the clock side is in reset,
+and is cleared by the capture that reports it, as is overrun. The first capture after power-on
+reports it. An Update-DR while the clock side is in reset is dropped without overrun. After an
+``i_clk`` reset the clock side takes no request until the TCK side has seen the reset and the
+request line is idle, so a held request is never run twice. An access that finished just before
+an ``i_clk`` reset may still be reported done, and that capture or a later one also reports the
+reset.
+
+At 40 MHz TCK and 320 MHz ``i_clk`` a request needs at least one TCK cycle in Run-Test/Idle
+between Update-DR and the next Capture-DR to report done. On the shortest path (Update-DR,
+Select-DR-Scan, Capture-DR) the capture always reports busy, and the tester polls with no-op
+words, which return the answer once it is there. The answer is back on the TCK side at most six
+``i_clk`` periods after the request is taken, including a checkpoint read delayed by APB.
+
+``o_tdo`` is bit 0 of the shift register and changes after the rising TCK edge. The TAP retimes
+it on the falling edge, as IEEE 1149.1 requires.

@@ -2,40 +2,51 @@
 #
 # A test named in dv/known_failures.txt still runs and is reported, but does not fail the target.
 
-UNIT_TESTS := cells regs seq clkctl prpg compactor mask model demo
+UNIT_TESTS := cells regs tdr seq clkctl prpg compactor mask model demo
 
 # Top-level tests as name.seed
-TOP_TESTS :=
+TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 rand_init.1 rand_init.2 \
+  errors.1 busy_requests.1 reset_traffic.1 abort.1 r1_interval.1 r1_apply_x.1 \
+  r9_loc.1 r9_los.1 r9_es.1 x_unmasked.1 checker_selftest.1
+
+# Features the block refuses with NOT_BUILT; the tests then check the refusal instead
+TOP_ARGS ?= +NOT_BUILT=los,es,stagger,topup,ppm,scanout
 
 TB_BUILD := $(BUILD)/tb
 DEMO_NETLIST := $(BUILD)/demo/pl_demo_logic_netlist.v
 
 demo-netlist: $(DEMO_NETLIST)
 
-$(DEMO_NETLIST): $(wildcard dv/demo/*.sv) dv/demo/demo_netlist.ys
+$(DEMO_NETLIST): $(wildcard dv/demo/*.sv) dv/demo/demo_netlist.tcl dv/demo/demo_kyupy_cells.v \
+  dv/demo/demo_oracle.py $(VENV)/.stamp
 	@mkdir -p $(dir $@)
-	DEMO_OUT=$@ $(YOSYS) -q -l $(BUILD)/demo/netlist.log -s dv/demo/demo_netlist.ys
+	$(YOSYS) -q -l $(BUILD)/demo/netlist.log -c dv/demo/demo_netlist.tcl -- $(dir $@)
+	$(PYTHON) dv/demo/demo_oracle.py --netlist $@ --prepare
 
-$(TB_BUILD)/Vtb_top: $(RTL_SV) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/files.f dv/model/*.sv dv/model/*.svh dv/demo/*.sv)
+unit-demo: $(DEMO_NETLIST)
+unit-demo: UNIT_ARGS = +ROOT=$(CURDIR) +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST)
+
+$(TB_BUILD)/Vtb_top: $(RTL_SV) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/files.f dv/model/*.sv dv/model/*.svh dv/demo/*.sv dv/demo/files.f)
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_top -f dv/tb/files.f \
 	  -Mdir $(TB_BUILD) -o Vtb_top > $(TB_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/build.log; echo "tb_top FAILED (build)"; exit 1; }
 
-top-%: $(TB_BUILD)/Vtb_top $(DEMO_NETLIST) venv
+top-%: $(TB_BUILD)/Vtb_top $(DEMO_NETLIST) $(VENV)/.stamp
 	@name=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); seed=$${seed:-1}; \
 	  mkdir -p $(TB_BUILD)/run/$$name.$$seed; \
 	  cd $(TB_BUILD)/run/$$name.$$seed && $(CURDIR)/$(TB_BUILD)/Vtb_top +verilator+rand+reset+2 \
 	  +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) \
-	  +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST) > run.log 2>&1; rc=$$?; \
+	  +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST) $(TOP_ARGS) > run.log 2>&1; rc=$$?; \
 	  tail -3 run.log; \
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "top $$name seed $$seed passed"; \
 	  else echo "top $$name seed $$seed FAILED (exit $$rc)"; exit 1; fi
 
 # Top-up encoding target of the requirements
-encode: venv
+ENCODE_ARGS ?=
+encode: $(VENV)/.stamp
 	$(PYTHON) scripts/encode_cubes.py --self-test
-	$(PYTHON) scripts/encode_cubes.py
+	$(PYTHON) scripts/encode_cubes.py $(ENCODE_ARGS)
 
 # Every test runs; the closing line counts them
 test:

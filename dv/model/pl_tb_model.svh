@@ -606,10 +606,9 @@ class pl_tb_model;
       abort_case = 2;
       cut = window_end;
 
-      // Late in an ES window the abort reaches hu_cell only through its pipeline, so the high
-      // level and the end of BUSY move out with it.
-      if (events[target].mode == MODE_ES && x + 1 + hu_pipe > high_from)
-        high_from = x + 1 + hu_pipe;
+      // Late in a window the abort reaches the cells only through the pipelines, so the end of
+      // BUSY moves out with the deeper one.
+      if (x + 1 + q > high_from) high_from = x + 1 + q;
       busy_end = high_from + s_settle;
       for (int r = window_end; r < length; r++) gate_q[r] = 4'h0;
       for (int r = max2(x + 1, window_end - se_pipe); r < length; r++) scan_en_q[r] = 4'hf;
