@@ -10,7 +10,7 @@ TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 rand_init.1 rand
   r9_loc.1 r9_los.1 r9_es.1 x_unmasked.1 checker_selftest.1
 
 # Features the block refuses with NOT_BUILT; the tests then check the refusal instead
-TOP_ARGS ?= +NOT_BUILT=los,es,stagger,topup,ppm,scanout
+TOP_ARGS ?= +NOT_BUILT=topup,ppm,scanout
 
 TB_BUILD := $(BUILD)/tb
 DEMO_NETLIST := $(BUILD)/demo/pl_demo_logic_netlist.v
