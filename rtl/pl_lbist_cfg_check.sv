@@ -14,20 +14,20 @@ module pl_lbist_cfg_check
     parameter bit STAGGER_BUILT = 1'b1,
     parameter bit CHANNELS_BUILT = 1'b1
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_req_valid,
-    input  logic      i_req_apply,
-    input  logic      i_req_tm_ready,
-    input  run_cfg_t  i_staged_run,
-    input  pat_cfg_t  i_staged_pat,
-    input  run_cfg_t  i_active_run,
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_req_valid,
+    input  logic         i_req_apply,
+    input  logic         i_req_tm_ready,
+    input  run_cfg_t     i_staged_run,
+    input  pat_cfg_t     i_staged_pat,
+    input  run_cfg_t     i_active_run,
     input  launch_mode_e i_active_mode,
-    output sched_t    o_staged_sched,
-    output logic      o_stage1_valid,
-    output logic      o_result_valid,
-    output logic      o_result_apply,
-    output err_code_e o_result_code
+    output sched_t       o_staged_sched,
+    output logic         o_stage1_valid,
+    output logic         o_result_valid,
+    output logic         o_result_apply,
+    output err_code_e    o_result_code
 );
 
   // Internal offsets and window are wide enough for refused placements too
