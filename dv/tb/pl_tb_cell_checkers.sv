@@ -183,7 +183,8 @@ module pl_tb_cell_checkers
 
     a_spacing_es :
     assert property (@(posedge i_clk) disable iff (!checking || !i_tm_on)
-        i_mode == MODE_ES && func_pulse[d] |-> since_hu_rise_r[d] + 1 == spacing)
+        i_mode == MODE_ES && func_pulse[d] |->
+        ((!hu_prev_r[d] && i_hu_cell[d]) ? spacing == 1 : since_hu_rise_r[d] + 1 == spacing))
     else
       pl_tb_report::error($sformatf(
                           "domain %0d: ES capture %0d cycles after the hold-update rise, spacing %0d",
