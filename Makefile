@@ -4,6 +4,7 @@
 # make elab    Yosys reads the whole design and checks latches, loops and drivers
 # make test    unit tests and top-level tests, with a closing pass/fail count
 # make mutants the one-line RTL faults of the units listed in MUTANT_UNITS
+# make formal  SymbiYosys proofs of the compactor, the hold latch and the pulse rules
 # make synth   flow synthesis and slow-corner timing (needs FLOW_HOME)
 # make encode  top-up encoding measurement
 
@@ -90,12 +91,14 @@ unit-%:
 	  else echo "unit $* FAILED (exit $$rc)"; exit 1; fi
 
 include dv/tests.mk
+include dv/formal/formal.mk
 include syn/synth.mk
 
 # One-line RTL faults of the units whose own tests pass
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= cells regs seq clkctl prpg mask compactor
+MUTANT_JOBS ?= 4
 mutants:
-	scripts/run_mutants.sh -w $(BUILD)/mutants $(MUTANT_UNITS)
+	JOBS=1 scripts/run_mutants.sh -w $(BUILD)/mutants -j $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -2,7 +2,7 @@
 #
 # A test named in dv/known_failures.txt still runs and is reported, but does not fail the target.
 
-UNIT_TESTS := cells regs tdr seq clkctl prpg compactor mask model demo
+UNIT_TESTS := cells regs tdr seq clkctl prpg compactor mask model demo formal
 
 # Top-level tests as name.seed
 TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 rand_init.1 rand_init.2 \
@@ -48,26 +48,25 @@ encode: $(VENV)/.stamp
 	$(PYTHON) scripts/encode_cubes.py --self-test
 	$(PYTHON) scripts/encode_cubes.py $(ENCODE_ARGS)
 
-# Every test runs; the closing line counts them
+# Every test runs, TEST_JOBS at a time; the closing line counts them
+TEST_JOBS ?= 4
+RESULTS := $(BUILD)/test_results.txt
+
 test:
-	@mkdir -p $(BUILD); rm -f $(BUILD)/test_results.txt; \
-	for unit in $(UNIT_TESTS); do \
-	  if $(MAKE) --no-print-directory unit-$$unit; then echo "pass unit-$$unit" >> $(BUILD)/test_results.txt; \
-	  else echo "fail unit-$$unit" >> $(BUILD)/test_results.txt; fi; \
-	done; \
-	if $(MAKE) --no-print-directory encode; then echo "pass encode" >> $(BUILD)/test_results.txt; \
-	else echo "fail encode" >> $(BUILD)/test_results.txt; fi; \
-	for case in $(TOP_TESTS); do \
-	  if $(MAKE) --no-print-directory top-$$case; then echo "pass top-$$case" >> $(BUILD)/test_results.txt; \
-	  else echo "fail top-$$case" >> $(BUILD)/test_results.txt; fi; \
-	done; \
-	passed=$$(grep -c '^pass' $(BUILD)/test_results.txt || true); \
-	failed=$$(grep -c '^fail' $(BUILD)/test_results.txt || true); \
+	@mkdir -p $(BUILD); rm -f $(RESULTS)
+	@$(MAKE) --no-print-directory $(VENV)/.stamp $(DEMO_NETLIST) $(TB_BUILD)/Vtb_top \
+	  || echo "fail build" >> $(RESULTS)
+	@{ for unit in $(UNIT_TESTS); do echo unit-$$unit; done; echo encode; \
+	  for case in $(TOP_TESTS); do echo top-$$case; done; } \
+	  | xargs -P $(TEST_JOBS) -I{} sh -c '$(MAKE) --no-print-directory {} > $(BUILD)/log_{}.txt 2>&1 \
+	    && echo "pass {}" >> $(RESULTS) || echo "fail {}" >> $(RESULTS); tail -1 $(BUILD)/log_{}.txt'
+	@passed=$$(grep -c '^pass' $(RESULTS) || true); \
+	failed=$$(grep -c '^fail' $(RESULTS) || true); \
 	unexpected=0; \
 	while read -r result name; do \
 	  [ "$$result" = fail ] || continue; \
 	  if grep -qx "$$name" dv/known_failures.txt; then echo "known failure: $$name"; \
-	  else echo "unexpected failure: $$name"; unexpected=$$((unexpected + 1)); fi; \
-	done < $(BUILD)/test_results.txt; \
+	  else echo "unexpected failure: $$name (log $(BUILD)/log_$$name.txt)"; unexpected=$$((unexpected + 1)); fi; \
+	done < $(RESULTS); \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$unexpected -eq 0 ]

@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# Apply each planted bug of planted.txt to a copy of the tree and check that its proof fails
+#   run_planted.sh <work directory>
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+work=$1
+missed=0
+
+while IFS='|' read -r name sby task file expression; do
+  name=$(echo "$name" | xargs)
+  case $name in '' | '#'*) continue ;; esac
+  sby=$(echo "$sby" | xargs)
+  task=$(echo "$task" | xargs)
+  file=$(echo "$file" | xargs)
+  expression=$(echo "$expression" | sed 's/^ *//; s/ *$//')
+
+  copy=$work/$name
+  rm -rf "$copy"
+  mkdir -p "$copy/dv"
+  cp -r "$root/rtl" "$copy/rtl"
+  cp -r "$root/dv/formal" "$copy/dv/formal"
+  sed -i -e "$expression" "$copy/$file"
+  if cmp -s "$root/$file" "$copy/$file"; then
+    echo "planted $name: NOT APPLIED (the sed expression matched nothing in $file)"
+    missed=1
+    continue
+  fi
+
+  result=$("$copy/dv/formal/run_formal.sh" "$copy/dv/formal/$sby.sby" "$task" "$copy/run/$task")
+  rc=$?
+  if [ $rc -eq 1 ]; then
+    echo "planted $name: caught by $task"
+    echo "$result" | sed -n '2,4s/^/  /p'
+  else
+    echo "planted $name: NOT CAUGHT by $task"
+    echo "$result" | sed 's/^/  /'
+    missed=1
+  fi
+done < "$(dirname "$0")/planted.txt"
+
+exit $missed
