@@ -737,7 +737,8 @@ Mask beats
 Seed beats
   In top-up mode, every load except the final unload carries the channel seed of the next load in
   the second clock of shift cycles *K0* to *K0* + 7, where *K0* = 32 with per-pattern masks and 0
-  without, in every load including the V1 loads of ES. Seed beat *b* gives bits 8 *b* to
+  without, in every load including the V1 loads of ES. *K0* follows the per-pattern-mask field
+  of the pattern whose load carries the beats. Seed beat *b* gives bits 8 *b* to
   8 *b* + 7 of *CS*. The seed of the first load arrives in run cycles 4 to 11 in the same order.
   The final unload carries neither mask beats nor seed beats. In LOS the second clock of the last
   shift cycle (*L* - 1) is cycle *B* + 1, whatever the launch slots.

@@ -1,0 +1,142 @@
+Passau-LBIST design review
+==========================
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+They worked concrete cases through it and reported the faults below, each with a case that fails.
+The plan was fixed as the table says. A second reading of the plan against the requirements gave
+the cases S1 to S5. The last column names the test or run that covers each row and whether it
+passes today. A row whose feature is not built yet says so, and the case is in the test plan.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The MISR was timed by the loads. The first load of a run folded the unknown power-up state
+       into interval 0, the response of the last pattern of an interval landed in the next
+       interval, and an APPLY that changed a mask acted on the previous pattern's response.
+     - high
+     - Every response-side control is timed by the unload stream. The first load is not
+       compacted, an interval's signature is taken after the last unload slice of its last
+       response, and masks act on the response captured under them.
+     - ``top-rand_init`` (random power-up chain state), ``top-r1_interval`` (a wrong response planted in the last pattern of an interval is reported in that interval), ``top-r1_apply_x`` (APPLY changes the static mask and the domain set while an X source is live). Passing.
+   * - R2
+     - LOS with stagger on. All domains pulse on every strobe, so enabled domains shared the
+       launch (the last shift), and equal spacings shared the capture.
+     - high
+     - Each enabled domain takes its last shift in its own launch slot while the scan-ins hold
+       the last slice. Disabled domains shift in the first cycle of the window.
+     - ``unit-clkctl`` and ``unit-seq`` (LOS with stagger at every divider against timeline predictors), ``top-rand_init`` and ``top-r9_los`` (LOS with stagger against the model). CORNER_R2
+   * - R3
+     - LOS at P = 1 with SE_SETTLE = 1, or ES at P = 4 with HU_SETTLE = 7. The settle window falls
+       on the capture, and no cycle can be added between launch and capture.
+     - high
+     - The configuration check refuses SE_SETTLE not below every enabled spacing in LOS, and
+       HU_SETTLE likewise in ES.
+     - ``unit-seq`` (for spacings 1 to 4, a settle window one below the spacing is accepted and one equal to it refused, in LOS and ES). CORNER_R3
+   * - R4
+     - LOC at D = 1, spacings 3, 3, 3, 4, stagger on, SE_SETTLE = 1 needs 13 cycles of overhead,
+       and the plan held 12 only with settle windows of zero.
+     - high
+     - The specification gives the overhead of each mode as a formula, and the check refuses any
+       configuration above 12.
+     - ``unit-seq`` (overhead 12 accepted, 13 and 14 refused, over every mode, divider, settle pair and domain set), ``unit-model`` (run cycle count of 400 configurations against the overhead formulas), every top-level test (CYCLES against the model). CORNER_R4
+   * - R5
+     - Test mode cleared in the middle of a shift with two-stage distribution pipelines. The gate
+       enables went high while scan enable still reached the cells high for two cycles.
+     - high
+     - The test-mode switch is an event of the clock controller. On exit scan enable falls and
+       hold update rises first, and the gates stay low for the pipeline depth plus the larger
+       settle window. The pipelines reset to functional values.
+     - ``unit-clkctl`` (entry and exit timing at three settle values, a request that flips back, test mode cleared during a run). CORNER_R5
+   * - R6
+     - Top-up with the generator state carried over from the previous load. The first slice of a
+       load then depends on only eight fresh variables, and 10.5% of cubes with 600 care bits
+       encoded.
+     - high
+     - Every top-up load starts with a 64-bit channel seed XORed into the generator, delivered in
+       the previous load.
+     - ``make encode`` (every one of 800 random cubes of 100 to 600 care bits encodes), ``unit-prpg`` (seeds and data beats against a model). CHANNEL_R6
+   * - R7
+     - The shortest TAP path from Update-DR to Capture-DR is shorter than the clock-crossing round
+       trip. A tester that repeated the word ran START twice, and a short ``i_clk`` reset was
+       missed so that the held request ran again.
+     - medium
+     - No-op polls, an echoed tag, a sticky overrun flag for an Update-DR while pending, a sticky
+       clock-side-reset flag, and an idle request line required after an ``i_clk`` reset.
+     - ``unit-tdr`` (shortest TAP path reports busy and a no-op poll returns the answer, START through the TDR runs once, a two-cycle ``i_clk`` reset right after a request). Passing.
+   * - R8
+     - ABORT in the last LOS strobe at D = 1. The launch and the early scan-enable change had been
+       issued, and the run went idle with a launch and no capture.
+     - medium
+     - Each capture event has a commit point. An abort at or after it finishes the capture event
+       for every enabled domain.
+     - ``unit-clkctl`` (an abort in every cycle of a two-pattern run in each mode), ``top-abort`` (an abort just before the commit point, at it, and between launch and capture). CORNER_R8
+   * - R9
+     - The coverage target needs 16,384 patterns in each of ES and LOC, about 13 million RTL
+       cycles, which does not fit the test target.
+     - medium
+     - Coverage is measured by kyupy on the reference model's stimulus streams. Short RTL runs
+       against the same model show that the RTL produces those streams.
+     - ``top-r9_loc``, ``top-r9_los`` and ``top-r9_es`` (ten patterns at L = 256 in each mode, every stimulus slice, pulse and signature against the model). Passing. The transition-fault measurement on the model's streams is not built yet.
+   * - R10
+     - A reset in test mode changes scan enable and hold update while the gate enables go high,
+       so pulses can fall in the settle windows.
+     - low
+     - No change, because the gates must run in reset to keep the partition clocked and its state
+       is void after an interrupted test. The specification states the exception.
+     - ``top-reset_traffic`` (resets under APB traffic and in runs). CORNER_R10
+   * - S1
+     - Four domains of spacing 4 staggered into adjacent cycles. A path of 8 ns from domain 0 to
+       domain 1 gets only one period between their launch edges, so a good die fails.
+     - high
+     - Edges of different domains are kept apart by at least the larger of their two spacings.
+       Sets whose window breaks the overhead limit are refused and tested in separate runs.
+     - ``unit-seq`` (placement of every domain set and spacing against a search written from the rule), every staggered top-level run (pulse cycles against the model). Passing.
+   * - S2
+     - Interval length 512 with 1,000 patterns. The last interval never ends, so its responses
+       are never compared and a faulty part passes.
+     - high
+     - The final unload closes a short last interval, which is output, stored and compared before
+       done. The checkpoint-depth check counts it.
+     - ``unit-seq`` (short last interval closed and compared). CORNER_S2
+   * - S3
+     - Staged registers written while an APPLY is pending. The boundary copy takes a half-written
+       configuration, such as a cleared mask with the old domain set.
+     - high
+     - While an APPLY is pending or a check runs, staged writes from either port get PSLVERR and
+       the error CFG_LOCKED. STATUS shows APPLY_PENDING.
+     - ``unit-regs`` (staged writes refused with PSLVERR and CFG_LOCKED while checking or pending), ``top-busy_requests`` (a second APPLY while one is pending is refused). Passing.
+   * - S4
+     - Top-up switched by APPLY. Switching on loses the first seed, and switching off at D = 1
+       loses half of the last scanned-out response.
+     - high
+     - Top-up and channel scan-out are run-level fields that change only at START.
+     - The specification makes top-up and channel scan-out run-level fields. CHANNEL_S4
+   * - S5
+     - START with test mode off, or during the test-mode entry. Scan enable could rise on a live
+       controller, or the run would wait for a shift burst forever.
+     - high
+     - START is refused with START_NO_TM unless STATUS.TM_READY is set.
+     - ``top-errors`` (START with test mode off is refused with START_NO_TM), ``unit-seq`` (START during the entry sequence). Passing.
+
+Claims that held
+----------------
+
+* Distinct weight-3 columns over 16 outputs catch one, two and any odd number of wrong chains in
+  one shift. Each output XORs 48 chains, which fits one stage at 320 MHz.
+* Swapping the mask buffers at the capture is early enough for the last unloaded slice when D is
+  at least 2.
+* The block holds about 4,500 flops and one 2,048-bit table, so it needs no memory macro.
+
+The claim that stagger in descending spacing order never needs more than 11 cycles no longer
+applies, because S1 widened the separation between domains. The overhead check refuses the sets
+that no longer fit.
