@@ -606,7 +606,7 @@ Commit point and abort
     max(*B* + *W*, *x* + 1 + ``HU_PIPE_STAGES``), and keep the values of the run before that.
     BUSY clears in cycle *y* = max(*B* + *W*, *x* + 1 + *Q*) + *S*. For *x* <= *B* + *W* - 1 - *Q*
     this means both are high in cycle *B* + *W* and *y* = *B* + *W* + *S*. *S* is taken from the
-    active configuration in cycle *x*.
+    active configuration in cycle *x*. Disabled domains get the hold-update rise at *B* + *W* too.
 
   In both cases ABORTED and IRQ_STATUS.ABORTED are set in cycle *y*, DONE, PASS and FAIL stay low,
   and PATTERN counts the finished windows. No interval closes after cycle *x*. A close whose last

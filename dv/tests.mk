@@ -7,10 +7,15 @@ UNIT_TESTS := cells regs tdr seq clkctl prpg compactor mask model demo formal
 # Top-level tests as name.seed
 TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 rand_init.1 rand_init.2 \
   errors.1 busy_requests.1 reset_traffic.1 abort.1 r1_interval.1 r1_apply_x.1 \
-  r9_loc.1 r9_los.1 r9_es.1 x_unmasked.1 checker_selftest.1
+  r9_loc.1 r9_los.1 r9_es.1 x_unmasked.1 checker_selftest.1 \
+  chan_topup.1 chan_topup.2 chan_topup_cube.1 chan_masks.1 chan_masks.2 chan_scanout.1 \
+  chan_refused.1 \
+  corner_abort_window.1 corner_abort_sweep.1 corner_los_d1.1 corner_stagger_disabled.1 \
+  corner_settle_bounds.1 corner_overhead.1 corner_short_interval.1 corner_reset_capture.1 \
+  corner_tm_exit.1 corner_abort_sweep.2 corner_overhead.2
 
-# Features the block refuses with NOT_BUILT; the tests then check the refusal instead
-TOP_ARGS ?= +NOT_BUILT=topup,ppm,scanout
+# Features the testbench is told the block refuses with NOT_BUILT (none: every feature is built)
+TOP_ARGS ?= +NOT_BUILT=
 
 TB_BUILD := $(BUILD)/tb
 DEMO_NETLIST := $(BUILD)/demo/pl_demo_logic_netlist.v

@@ -12,7 +12,7 @@ module pl_lbist_seq
     parameter bit LOS_BUILT = 1'b1,
     parameter bit ES_BUILT = 1'b1,
     parameter bit STAGGER_BUILT = 1'b1,
-    parameter bit CHANNELS_BUILT = 1'b0
+    parameter bit CHANNELS_BUILT = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,

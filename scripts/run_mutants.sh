@@ -71,18 +71,24 @@ run_target() {
 }
 
 # Unmutated tests first, or every mutant would look killed
-status=0
-for target in $(printf '%s\n' "${rows[@]}" | cut -f4 | sort -u); do
-  copy_tree "$root" "$work/baseline"
-  if run_target "$work/baseline" "$target" "$work/baseline_$target.log"; then
-    echo "baseline $target passed"
+run_baseline() {
+  copy_tree "$root" "$work/baseline_$1"
+  if run_target "$work/baseline_$1" "$1" "$work/baseline_$1.log"; then
+    echo "baseline $1 passed"
   else
-    echo "baseline $target FAILED, see $work/baseline_$target.log"
-    status=1
+    echo "baseline $1 FAILED, see $work/baseline_$1.log"
   fi
-done
-[ $status -eq 0 ] || { echo "mutant run FAILED"; exit 1; }
-rm -rf "$work/baseline"
+  rm -rf "$work/baseline_$1"
+}
+export -f copy_tree run_target run_baseline
+export root work limit
+baselines=$(printf '%s\n' "${rows[@]}" | cut -f4 | sort -u |
+  xargs -P "$jobs" -I{} bash -c 'run_baseline "$@"' run_baseline {})
+echo "$baselines"
+if echo "$baselines" | grep -q FAILED; then
+  echo "mutant run FAILED"
+  exit 1
+fi
 
 run_one() {
   local id=$1 unit=$2 file=$3 target=$4 waiver=$5
@@ -108,7 +114,8 @@ run_one() {
         result="survived"
         [ -n "$waiver" ] && result="waived"
       elif [ $rc -eq 124 ]; then
-        result="killed-timeout"
+        # A wall-clock time-out is no kill; the testbench's own cycle watchdog is one
+        result="timeout"
       else
         result="killed"
       fi
@@ -118,8 +125,8 @@ run_one() {
   rm -rf "$tree"
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$target" "$result"
 }
-export -f copy_tree run_target run_one
-export root work table python limit
+export -f run_one
+export table python
 
 # Five fields a row, one argument each
 printf '%s\n' "${rows[@]}" | tr '\t' '\n' |
@@ -127,8 +134,8 @@ printf '%s\n' "${rows[@]}" | tr '\t' '\n' |
 cat "$work/results.tsv"
 
 # Any survivor, stale row or build error fails the run
-killed=$(grep -c -P '\tkilled' "$work/results.tsv")
-problems=$(grep -c -v -P '\t(killed|killed-timeout|waived)$' "$work/results.tsv")
+killed=$(grep -c -P '\tkilled$' "$work/results.tsv")
+problems=$(grep -c -v -P '\t(killed|waived)$' "$work/results.tsv")
 echo "$killed of ${#rows[@]} mutants killed, $problems survived, stale or not built"
 if [ "$problems" -ne 0 ] || [ "$(wc -l < "$work/results.tsv")" -ne ${#rows[@]} ]; then
   echo "mutant run FAILED"

@@ -30,6 +30,12 @@ class pl_tb_cfg;
   rand bit [3:0] extra_masks;
   bit [NUM_CHAINS-1:0] static_mask;
 
+  // Channel features stay off unless a test turns them on, so the draws of other tests keep
+  // their values
+  bit topup = 1'b0;
+  bit ppm = 1'b0;
+  bit scanout = 1'b0;
+
   constraint c_mode {
     mode inside {[0 : 2]};
     ((allowed_modes >> mode) & 3'b001) != 0;
@@ -90,11 +96,20 @@ class pl_tb_cfg;
     end
   endfunction
 
+  // The channel features need two clocks per shift cycle and room for the mask and seed beats
+  function void fit_channels();
+    if (!topup && !ppm && !scanout) return;
+    if (divider == 1) divider = 4'($urandom_range(MAX_DIVIDER, 2));
+    if (ppm && chain_len < MIN_LEN_PPM) chain_len = 9'(MIN_LEN_PPM);
+    if (topup && chain_len < MIN_LEN_SEED) chain_len = 9'(MIN_LEN_SEED);
+  endfunction
+
   // Register words as software writes them
   function bit [31:0] mode_word();
     return 32'(mode) | (32'(divider) << DIVIDER_LSB) | (32'(stagger) << STAGGER_BIT)
         | (32'(compare) << COMPARE_BIT) | (32'(se_settle) << SE_SETTLE_LSB)
-        | (32'(hu_settle) << HU_SETTLE_LSB);
+        | (32'(hu_settle) << HU_SETTLE_LSB) | (32'(ppm) << PPM_BIT) | (32'(topup) << TOPUP_BIT)
+        | (32'(scanout) << SCANOUT_BIT);
   endfunction
 
   function bit [31:0] domain_word();
@@ -105,7 +120,7 @@ class pl_tb_cfg;
 
   function string describe();
     return $sformatf(
-        "mode %0d D %0d domains %b spacings %0d,%0d,%0d,%0d stagger %0d SE %0d HU %0d L %0d N %0d IL %0d compare %0d seed %h masked %0d (word 0 %h)",
+        "mode %0d D %0d domains %b spacings %0d,%0d,%0d,%0d stagger %0d SE %0d HU %0d L %0d N %0d IL %0d compare %0d top-up %0d masks %0d scan-out %0d seed %h masked %0d (word 0 %h)",
         mode,
         divider,
         domain_en,
@@ -120,6 +135,9 @@ class pl_tb_cfg;
         pattern_count,
         interval_len,
         compare,
+        topup,
+        ppm,
+        scanout,
         seed,
         $countones(
             static_mask

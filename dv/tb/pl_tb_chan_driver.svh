@@ -16,6 +16,24 @@ class pl_tb_chan_random extends pl_tb_chan_source;
   endfunction
 endclass
 
+// Hash values with chosen cycles forced, for recorded streams and planted mask beats
+class pl_tb_chan_script extends pl_tb_chan_source;
+  pl_tb_chan_source base;
+  bit [7:0] forced[longint];
+
+  function new(pl_tb_chan_source base);
+    this.base = base;
+  endfunction
+
+  function void force_beat(longint cycle, bit [7:0] beat);
+    forced[cycle] = beat;
+  endfunction
+
+  virtual function bit [7:0] value(longint cycle);
+    return forced.exists(cycle) ? forced[cycle] : base.value(cycle);
+  endfunction
+endclass
+
 class pl_tb_chan_driver;
 
   virtual pl_tb_chan_if vif;

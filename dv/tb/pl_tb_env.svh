@@ -375,6 +375,7 @@ class pl_tb_env;
     probe.abort_seen = 1'b0;
 
     if (model.start_error != ERR_NONE) begin
+      set_deadline(a - probe.cycle + 200);
       check_refused_start(model, a);
       return;
     end

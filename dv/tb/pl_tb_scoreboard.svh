@@ -7,6 +7,9 @@ class pl_tb_scoreboard;
   bit check_chain_so = 1'b1;
   int ignore_so_chain = -1;
 
+  // o_chan_in_kind between strobes: 3 with channels, 0 without
+  bit check_idle_kind = 1'b0;
+
   local function void miss(string kind, string message);
     if (!mismatches.exists(kind)) mismatches[kind] = 0;
     mismatches[kind]++;
@@ -42,11 +45,19 @@ class pl_tb_scoreboard;
   // Channel strobes and scan-out
   function void compare_channels(pl_tb_model model, pl_tb_monitor monitor, longint unsigned first,
                                  longint unsigned last);
+    // Scan-out bits that carry an unmasked X are not compared
+    bit [7:0] out_x[longint];
+    foreach (model.strobes[j]) begin
+      if (!model.strobes[j].compact) continue;
+      out_x[model.strobes[j].cycle+3] = model.strobes[j].y_x[7:0];
+      out_x[model.strobes[j].cycle+4] = model.strobes[j].y_x[15:8];
+    end
     for (longint unsigned c = first; c <= last; c++) begin
       pl_tb_cycle_t seen = monitor.at(c);
       bit [1:0] kind = 2'(model.chan_in_kind(c));
       bit valid;
       bit [7:0] value;
+      bit [7:0] unknown;
       pl_tb_report::checks++;
       if (seen.chan_in_strobe !== (kind != 2'd3) ||
           (seen.chan_in_strobe && seen.chan_in_kind !== kind))
@@ -57,9 +68,17 @@ class pl_tb_scoreboard;
              seen.chan_in_strobe,
              seen.chan_in_kind
              ));
+      if (check_idle_kind && !seen.chan_in_strobe) begin
+        bit [1:0] idle = model.decomp_en ? 2'd3 : 2'd0;
+        pl_tb_report::checks++;
+        if (seen.chan_in_kind !== idle)
+          miss("o_chan_in_kind", $sformatf(
+               "cycle %0d without a strobe expected %0d seen %0d", c, idle, seen.chan_in_kind));
+      end
       model.chan_out(c, valid, value);
       pl_tb_report::checks++;
-      if (seen.chan_out_valid !== valid || seen.chan_out !== value)
+      unknown = out_x.exists(c) ? out_x[c] : 8'h00;
+      if (seen.chan_out_valid !== valid || ((seen.chan_out ^ value) & ~unknown) != 0)
         miss("o_chan_out", $sformatf(
              "cycle %0d expected valid %0d value %h seen valid %0d value %h",
              c,

@@ -27,8 +27,7 @@ class pl_tb_tests;
   endtask
 
   // Staged writes, checkpoints from the model when compare is on, then the checked run
-  task automatic checked_run(pl_tb_cfg cfg, output pl_tb_model model, input int skip_sig = -1,
-                             input bit corrupt_checkpoint = 1'b0);
+  task automatic checked_run(pl_tb_cfg cfg, output pl_tb_model model, input int skip_sig = -1);
     bit [63:0] values[$];
     pl_tb_report::info({"run: ", cfg.describe()});
     env.write_config(cfg);
@@ -39,7 +38,6 @@ class pl_tb_tests;
     end
     enter_test_mode();
     model = env.new_model(cfg);
-    if (corrupt_checkpoint) model.checkpoint[skip_sig] ^= 64'h1;
     model.start_cycle = env.probe.cycle + 24;
     env.run(model, cfg, .skip_sig(skip_sig));
   endtask
@@ -60,9 +58,18 @@ class pl_tb_tests;
       "x_unmasked": x_unmasked();
       "abort": abort();
       "checker_selftest": checker_selftest();
-      default: pl_tb_report::error({"unknown test ", name});
+      default: begin
+        bit corner_known;
+        bit channel_known;
+        run_corner_test(name, corner_known);
+        if (!corner_known) run_channel_test(name, channel_known);
+        if (!corner_known && !channel_known) pl_tb_report::error({"unknown test ", name});
+      end
     endcase
   endtask
+
+  `include "pl_tb_tests_corner.svh"
+  `include "pl_tb_tests_channel.svh"
 
   task automatic loc_smoke();
     pl_tb_cfg   cfg = env.new_cfg();

@@ -1497,15 +1497,8 @@ module tb_seq;
     p.divider = '0;
     start_refused("START divider 0", p, r, 1'b1, ERR_DIVIDER, 1'b0);
     p = default_pat();
-    r.topup_en = 1'b1;
-    start_refused("default build top-up", p, r, 1'b1, ERR_NOT_BUILT, 1'b1);
-    r.topup_en   = 1'b0;
-    r.scanout_en = 1'b1;
-    start_refused("default build scan-out", p, r, 1'b1, ERR_NOT_BUILT, 1'b1);
-    r.scanout_en = 1'b0;
-    r.chain_len  = 9'd64;
-    p.ppm_en     = 1'b1;
-    start_refused("default build per-pattern masks", p, r, 1'b1, ERR_NOT_BUILT, 1'b1);
+    p.divider = '0;
+    start_refused("default build divider 0", p, r, 1'b1, ERR_DIVIDER, 1'b1);
 
     // Random runs: plain, with APPLY, with ABORT or test mode cleared
     for (int k = 0; k < 400; k++) do_run(random_run(k % 3));
