@@ -34,21 +34,21 @@ Findings
      - high
      - Each enabled domain takes its last shift in its own launch slot while the scan-ins hold
        the last slice. Disabled domains shift in the first cycle of the window.
-     - ``unit-clkctl`` and ``unit-seq`` (LOS with stagger at every divider against timeline predictors), ``top-rand_init`` and ``top-r9_los`` (LOS with stagger against the model). CORNER_R2
+     - ``unit-clkctl`` and ``unit-seq`` (LOS with stagger at every divider against timeline predictors), ``top-rand_init`` and ``top-r9_los`` (LOS with stagger against the model). ``top-corner_los_d1`` (LOS at D = 1, stagger on and off, two to four domains, equal and unequal spacings). Passing.
    * - R3
      - LOS at P = 1 with SE_SETTLE = 1, or ES at P = 4 with HU_SETTLE = 7. The settle window falls
        on the capture, and no cycle can be added between launch and capture.
      - high
      - The configuration check refuses SE_SETTLE not below every enabled spacing in LOS, and
        HU_SETTLE likewise in ES.
-     - ``unit-seq`` (for spacings 1 to 4, a settle window one below the spacing is accepted and one equal to it refused, in LOS and ES). CORNER_R3
+     - ``unit-seq`` (for spacings 1 to 4, a settle window one below the spacing is accepted and one equal to it refused, in LOS and ES). ``top-corner_settle_bounds`` (the same boundaries at the top level in LOS and ES, with the refusal codes). Passing.
    * - R4
      - LOC at D = 1, spacings 3, 3, 3, 4, stagger on, SE_SETTLE = 1 needs 13 cycles of overhead,
        and the plan held 12 only with settle windows of zero.
      - high
      - The specification gives the overhead of each mode as a formula, and the check refuses any
        configuration above 12.
-     - ``unit-seq`` (overhead 12 accepted, 13 and 14 refused, over every mode, divider, settle pair and domain set), ``unit-model`` (run cycle count of 400 configurations against the overhead formulas), every top-level test (CYCLES against the model). CORNER_R4
+     - ``unit-seq`` (overhead 12 accepted, 13 and 14 refused, over every mode, divider, settle pair and domain set), ``unit-model`` (run cycle count of 400 configurations against the overhead formulas), every top-level test (CYCLES against the model). ``top-corner_overhead`` (an overhead of exactly 12 in each mode runs and is measured at the cells, 13 is refused). Passing.
    * - R5
      - Test mode cleared in the middle of a shift with two-stage distribution pipelines. The gate
        enables went high while scan enable still reached the cells high for two cycles.
@@ -56,7 +56,7 @@ Findings
      - The test-mode switch is an event of the clock controller. On exit scan enable falls and
        hold update rises first, and the gates stay low for the pipeline depth plus the larger
        settle window. The pipelines reset to functional values.
-     - ``unit-clkctl`` (entry and exit timing at three settle values, a request that flips back, test mode cleared during a run). CORNER_R5
+     - ``unit-clkctl`` (entry and exit timing at three settle values, a request that flips back, test mode cleared during a run). ``top-corner_tm_exit`` (test mode cleared in a shift burst, in a capture window and in the ES V1 update, with pipelines of 2 and settle 3, under the cell checkers). Passing.
    * - R6
      - Top-up with the generator state carried over from the previous load. The first slice of a
        load then depends on only eight fresh variables, and 10.5% of cubes with 600 care bits
@@ -64,7 +64,7 @@ Findings
      - high
      - Every top-up load starts with a 64-bit channel seed XORed into the generator, delivered in
        the previous load.
-     - ``make encode`` (every one of 800 random cubes of 100 to 600 care bits encodes), ``unit-prpg`` (seeds and data beats against a model). CHANNEL_R6
+     - ``make encode`` (every one of 800 random cubes of 100 to 600 care bits encodes), ``unit-prpg`` (seeds and data beats against a model). ``top-chan_topup_cube`` (encoded stream files played on the channels, every care bit checked at the chain scan-ins), ``top-chan_topup``. Passing.
    * - R7
      - The shortest TAP path from Update-DR to Capture-DR is shorter than the clock-crossing round
        trip. A tester that repeated the word ran START twice, and a short ``i_clk`` reset was
@@ -79,7 +79,7 @@ Findings
      - medium
      - Each capture event has a commit point. An abort at or after it finishes the capture event
        for every enabled domain.
-     - ``unit-clkctl`` (an abort in every cycle of a two-pattern run in each mode), ``top-abort`` (an abort just before the commit point, at it, and between launch and capture). CORNER_R8
+     - ``unit-clkctl`` (an abort in every cycle of a two-pattern run in each mode), ``top-abort`` (an abort just before the commit point, at it, and between launch and capture). ``top-corner_abort_sweep`` (an abort in every cycle of a pattern in each mode at D = 1 and 2, pulse counts checked), ``top-corner_abort_window``. Passing.
    * - R9
      - The coverage target needs 16,384 patterns in each of ES and LOC, about 13 million RTL
        cycles, which does not fit the test target.
@@ -93,7 +93,7 @@ Findings
      - low
      - No change, because the gates must run in reset to keep the partition clocked and its state
        is void after an interrupted test. The specification states the exception.
-     - ``top-reset_traffic`` (resets under APB traffic and in runs). CORNER_R10
+     - ``top-reset_traffic`` (resets under APB traffic and in runs). ``top-corner_reset_capture`` (reset between a launch and its capture in each mode, functional values in the first reset cycle, no runt pulse). Passing.
    * - S1
      - Four domains of spacing 4 staggered into adjacent cycles. A path of 8 ns from domain 0 to
        domain 1 gets only one period between their launch edges, so a good die fails.
@@ -107,7 +107,7 @@ Findings
      - high
      - The final unload closes a short last interval, which is output, stored and compared before
        done. The checkpoint-depth check counts it.
-     - ``unit-seq`` (short last interval closed and compared). CORNER_S2
+     - ``unit-seq`` (short last interval closed and compared). ``top-corner_short_interval`` (N = 7 with IL = 3 and a wrong checkpoint for the short interval ends with FAIL naming it). Passing.
    * - S3
      - Staged registers written while an APPLY is pending. The boundary copy takes a half-written
        configuration, such as a cleared mask with the old domain set.
@@ -120,7 +120,7 @@ Findings
        loses half of the last scanned-out response.
      - high
      - Top-up and channel scan-out are run-level fields that change only at START.
-     - The specification makes top-up and channel scan-out run-level fields. CHANNEL_S4
+     - The specification makes top-up and channel scan-out run-level fields. The configuration check and the model take them at START only, and ``top-chan_topup`` and ``top-chan_scanout`` run them against the model. Passing.
    * - S5
      - START with test mode off, or during the test-mode entry. Scan enable could rise on a live
        controller, or the run would wait for a shift burst forever.
@@ -137,6 +137,12 @@ Claims that held
   at least 2.
 * The block holds about 4,500 flops and one 2,048-bit table, so it needs no memory macro.
 
-The claim that stagger in descending spacing order never needs more than 11 cycles no longer
-applies, because S1 widened the separation between domains. The overhead check refuses the sets
-that no longer fit.
+The claim that stagger in descending spacing order never needs a window wider than 11 cycles no
+longer holds, because S1 widened the separation between domains. Four domains of spacing 4 now
+take the slots 0, 8, 16 and 24 with a window of 29, and the overhead check refuses such sets. For
+the same reason ES at D = 1 with four staggered domains of spacing 1 has an overhead of 9, not
+12.
+
+Design work added one finding of the same kind. An APPLY that switched between ES and the other
+modes had no defined hold-update transition, and its capture event left no room for one, so the
+specification now refuses it with MODE_INVALID. ``unit-seq`` covers the refusal.

@@ -46,6 +46,7 @@ class pl_tb_tests;
     case (name)
       "loc_smoke": loc_smoke();
       "loc_random": loc_random();
+      "mode_random": mode_random();
       "rand_init": rand_init();
       "errors": errors();
       "busy_requests": busy_requests();
@@ -109,6 +110,20 @@ class pl_tb_tests;
       env.randomize_valid(cfg);
       checked_run(cfg, model);
       if ($urandom_range(2, 0) == 0) env.set_test_mode(1'b0);
+    end
+  endtask
+
+  // Random configurations over every launch mode the build has
+  task automatic mode_random();
+    int unsigned runs = 3;
+    void'($value$plusargs("RUNS=%d", runs));
+    for (int i = 0; i < runs; i++) begin
+      pl_tb_cfg   cfg = env.new_cfg();
+      pl_tb_model model;
+      cfg.allowed_modes = built_modes();
+      cfg.max_patterns  = 4;
+      env.randomize_valid(cfg);
+      checked_run(cfg, model);
     end
   endtask
 

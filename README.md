@@ -1,0 +1,96 @@
+# Passau-LBIST
+
+Passau-LBIST is an at-speed logic BIST and scan-compression subsystem for one logic partition of a
+GDDR7 memory controller. It loads 256 scan chains from a 64-bit ring generator through a phase
+shifter, applies one launch and capture per pattern on the 320 MHz functional clock, and folds the
+unloaded responses through an X-masked XOR compactor into a 64-bit MISR, with one signature per
+interval. A tester can top up the generator through eight channels. Software reaches the block
+through APB4 and through a test data register on the chip's TAP.
+
+```
+   APB4 ---------+                                   +------ TAP test data register (TCK)
+                 v                                   v
+          +-------------+  staged / active configuration, checkpoints, status
+          |  registers  |<-------------------------------------------------+
+          +-------------+                                                  |
+              | start, abort, apply, test mode                             |
+              v                                                            |
+          +-------------+  commands, one of lookahead  +------------------+|
+          |  sequencer  |----------------------------->| clock controller |+--> gate enables,
+          +-------------+<-----------------------------+------------------+     scan enable,
+              |                 strobes, capture start          |               hold update
+              v                                                 v              (per domain)
+ channels -> [ring generator + injectors] -> [phase shifter] -> 256 chain scan-ins
+ 256 chain scan-outs -> [input reg, mask] -> [XOR 256 to 16] -> MISR -> signatures, pass/fail
+                                                            \-> channel scan-out
+```
+
+The enhanced-scan cells (mux-D scan flop with hold latch, register wrapper, distribution
+pipelines) and the clock-gate wrapper ship with the block and are instantiated by the partition.
+The design is described in `doc/design.rst`, the ports and registers in `doc/interface.rst`, the
+review of the plan in `doc/design_review.rst`, and the register header for software is
+`sw/pl_lbist_regs.h`.
+
+## Features
+
+* APB4 register file with staged and active configuration, START, ABORT and APPLY at the next
+  pattern boundary, a configuration lock while a check runs or an APPLY is pending, error codes,
+  interrupts, coherent 64-bit reads of the signature, live MISR and run cycle counter, a 32-entry
+  checkpoint table and a capability register.
+* Test data register on TCK (40 MHz) with a four-phase clock crossing, request tags, busy and
+  no-op polling, sticky overrun and clock-side-reset flags, and its own holding registers.
+* Launch-on-capture, launch-on-shift and enhanced-scan timelines on `i_clk` with divider 1 to 8,
+  per-domain capture spacing 1 to 4, staggered capture slots that keep the edges of different
+  domains at least the larger spacing apart, scan-enable and hold-update settle windows of 0 to 7,
+  pipeline compensation for the distribution pipelines, the commit-point abort, and sequenced
+  test-mode entry and exit.
+* Ring generator of 64 flops with five short feedback connections, characteristic polynomial
+  x^64 + x^58 + x^57 + x^56 + x^51 + x^50 + x^49 + x^43 + 1 (primitive), longest feedback span 7
+  flops, eight channel injectors on flops without a feedback XOR, and a phase shifter of three taps
+  per chain.
+* Top-up through eight channels with a 64-bit channel seed per load, per-pattern masks loaded
+  through the channels and double-buffered, static masks, and channel scan-out in two beats.
+* Compactor of 256 chains into 16 outputs with distinct weight-3 columns, a 64-bit MISR, interval
+  signatures (a short last interval is closed by the final unload), checkpoint compare with the
+  first failing interval and a failure count.
+* Build options `HOLD_LATCH_EN`, `DECOMP_EN` and `MASK_EN`; a missing feature is refused by the
+  configuration check with its own error code.
+* Enhanced-scan cells (mux-D scan flop with hold latch, scan register, distribution pipeline) and
+  wrappers for the synchronizer, reset synchronizer, clock gate and RAM.
+
+The RTL is about 5,100 lines of SystemVerilog under `rtl/` (file lists `rtl/pl_lbist.f` for the
+block and `rtl/pl_lbist_cells.f` for the partition side). The testbench under `dv/` holds the
+transaction-level reference model, a class-based constrained-random testbench, the demonstrator
+partition (a GDDR7 bank-timer and command-arbiter slice of 4,000 scan cells on 16 chains) with its
+kyupy oracle, unit tests, formal harnesses and the mutant table.
+
+## How to run
+
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, Verible and Python 3 with `venv`.
+`make venv` builds a project-local Python environment with the pinned packages of
+`dv/requirements.txt` (galois and kyupy among them).
+
+| command | what it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on all eight builds of the block and on the cells, and the Verible format check |
+| `make elab` | Yosys reads every build of the block and fails on any latch, combinational loop, undriven or multiply driven net; the cells keep exactly their intended latches |
+| `make test` | unit tests, the top-up encoding measurement and the top-level tests, ending with a pass and fail count |
+| `make unit-NAME` | one unit test (`dv/unit/NAME`) |
+| `make top-NAME.SEED` | one top-level test |
+| `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy |
+| `make encode` | the top-up encoding measurement alone |
+| `make synth` | synthesis and slow-corner timing with the OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
+
+The test command of the continuous integration is:
+
+```
+CI_COMMAND
+```
+
+## Measured results
+
+RESULTS_TABLE
+
+## Known issues
+
+KNOWN_ISSUES
