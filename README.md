@@ -81,10 +81,11 @@ The checks need Verilator 5.052, slang, Yosys with `read_slang`, Verible and Pyt
 | `make encode` | the top-up encoding measurement alone |
 | `make synth` | synthesis and slow-corner timing with the OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
 
-The test command of the continuous integration is:
+The test command of the continuous integration (`.ci/run`, after it has installed the packages
+and built the Python environment) is:
 
 ```
-CI_COMMAND
+make lint elab test mutants
 ```
 
 ## Measured results
@@ -93,4 +94,40 @@ RESULTS_TABLE
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a missing feature, a missed or unmeasured target, or a weakness, with its reason.
+
+* The `NOT_BUILT` refusal (error 0x14 and the `*_BUILT` parameters of the sequencer, all 1 by
+  default) is still in the RTL, the register header and the specification, although every
+  feature is now built and no default build refuses anything with it. It is to be removed
+  together with the testbench's `+NOT_BUILT` option.
+* Transition-fault coverage (16,384 enhanced-scan patterns at 80% or more, 10 points above
+  launch-on-capture) is not measured yet. There is no make target for it.
+* The top-level tests of `make test` run the default build (all options on, pipelines 2 and 2)
+  only. The other seven builds pass `make lint` and `make elab`, and the unit tests of the
+  register unit, mask unit, pattern source and compactor cover the build options, but no
+  top-level test runs them in CI.
+* Line and branch coverage (target 90%) is not measured, and `make formal` (about 26 minutes) is
+  not part of CI. The clock-controller proof is bounded at depth 40 for D = 1 and L = 5 with one
+  pattern.
+* The test-off equivalence proof with eqy, `make pnr` and the gate-level simulation from X are
+  not built.
+* The CI run takes longer than the 10 minutes aimed at (see Measured results), mostly Verilator
+  builds of the unit tests and of the mutants.
+* The synthesis figures are before placement with ideal clocks, and only the default build was
+  synthesized. The data bus of the test data register's clock crossing has no maximum-delay
+  constraint yet.
+* The last seed beat of a load reaches the generator straight from `i_chan_in`, without the
+  channel input register that the architecture shows. It meets timing in synthesis.
+* A signature whose last strobe came before an abort can appear after ABORTED is set (specified
+  in the interface specification, Commit point and abort).
+* The unit-test predictors of the clock controller, the sequencer and the register unit were
+  written by the designers of those units. The top-level tests and the reference model are
+  independent of the RTL.
+* The reference model does not predict register values in the middle of a run (PATTERN, live
+  MISR) nor the order of two errors in one cycle.
+* On a legal TAP path at 40 MHz the TDR overrun cannot occur; the test reaches it only by stopping
+  `i_clk`. An `i_clk` reset that overlaps `i_trst_n` may go unreported.
+* The top-up stream files use L of 64 or less, so in `top-chan_topup_cube` every chain is masked
+  and only the stimulus side (care bits, slices, beat kinds) is checked there.
+* The demonstrator confines its X sources to chains 14 and 15 by design, shown in simulation, not
+  proved.
