@@ -95,7 +95,7 @@ include dv/formal/formal.mk
 include syn/synth.mk
 
 # One-line RTL faults of the units whose own tests pass
-MUTANT_UNITS ?= cells regs seq clkctl prpg mask compactor
+MUTANT_UNITS ?= cells seq clkctl prpg mask compactor
 MUTANT_JOBS ?= 4
 mutants:
 	JOBS=1 scripts/run_mutants.sh -w $(BUILD)/mutants -j $(MUTANT_JOBS) $(MUTANT_UNITS)

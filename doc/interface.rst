@@ -335,7 +335,8 @@ PSLVERR with no effect and read data 0. Addresses whose bits 1:0 are not zero ar
      - ``RESULT``
      - RO
      - 0
-     - [5:0] failing interval count (saturates at 63), [12:8] first failing interval,
+     - [5:0] failing interval count (saturates at 63), [12:8] first failing interval (0 until a
+       failure is recorded in the run),
        [15] first failing interval valid, [20:16] index of the last closed interval
    * - 0x100 to 0x1FC
      - ``CHECKPOINT``

@@ -353,4 +353,30 @@ module pl_lbist_top
   assign o_sig_index = sig_index;
   assign o_sig_value = sig_value;
 
+  // Run result and reset values
+`ifndef SYNTHESIS
+  // Simulation-only edge count with a declaration value, because the checks must wait until a
+  // reset has been sampled and nothing else here has a known start.
+  /* verilator lint_off PROCASSINIT */
+  bit [1:0] edges_seen = '0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    if (edges_seen != 2'd3) edges_seen <= edges_seen + 1'b1;
+  end
+
+  a_done_one_result :
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_done |-> o_pass ^ o_fail);
+
+  a_reset_functional :
+  assert property (@(posedge i_clk) edges_seen == 2'd3 && !rst_n && $past(
+      !rst_n
+  ) |-> &o_clk_gate_en && !(|o_scan_en) && &o_hold_update && !o_pready);
+
+  a_no_signature_in_reset :
+  assert property (@(posedge i_clk) edges_seen == 2'd3 && !rst_n && $past(
+      !rst_n
+  ) |-> !o_sig_valid && !o_done);
+`endif
+
 endmodule

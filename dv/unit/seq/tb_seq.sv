@@ -95,18 +95,18 @@ module tb_seq;
   end
 
   typedef struct {
-    run_cfg_t  staged_run;
-    pat_cfg_t  pat;
-    run_cfg_t  active_run;
+    run_cfg_t     staged_run;
+    pat_cfg_t     pat;
+    run_cfg_t     active_run;
     launch_mode_e active_mode;
-    bit        apply;
-    bit        tm;
-    bit        directed;
-    err_code_e want_code;
-    bit        want_sched;
-    int        want_x[NUM_DOMAINS];
-    int        want_w;
-    string     name;
+    bit           apply;
+    bit           tm;
+    bit           directed;
+    err_code_e    want_code;
+    bit           want_sched;
+    int           want_x[NUM_DOMAINS];
+    int           want_w;
+    string        name;
   } stim_t;
 
   int code_hits[int];
@@ -1247,7 +1247,8 @@ module tb_seq;
         end
       end else begin
         if (!pass || fail) error($sformatf("%s: want PASS", t.name));
-        if (fail_count != 0 || first_fail_valid) error("failure recorded in a passing run");
+        if (fail_count != 0 || first_fail_valid || first_fail != 0)
+          error("failure recorded in a passing run");
       end
       if (aborted) error("ABORTED after a normal run");
     end

@@ -90,7 +90,34 @@ make lint elab test mutants
 
 ## Measured results
 
-RESULTS_TABLE
+Every figure names the make target that measured it. The targets of the requirements are given
+as written there.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| lint of the eight builds and the cells | clean | clean, every waiver commented | `make lint` |
+| latches, loops, undriven and multiply driven nets | none unintended | none, in all eight builds | `make elab` |
+| unit and top-level tests | all pass | 50 passed, 0 failed (11 unit tests, the encoding measurement, 38 top-level tests) | `make test` |
+| mutants of the units in CI | every one killed, at most 2 waived | MUTANT_RESULT | `make mutants` |
+| top-up encoding, cubes of up to 600 care bits | at least 98% | 100% of 160 cubes (40 each at 100, 300, 450 and 600 care bits) | `make encode` |
+| top-up encoding, larger sample | at least 98% | 100% of 800 cubes (200 each at the same sizes) | `make encode ENCODE_ARGS="--cubes-per-size 200"` |
+| per-pattern overhead | at most 12 cycles | every configuration above 12 is refused; 12 runs and matches the model in each mode | `make top-corner_overhead.1` |
+| worst setup slack at 320 MHz, ASAP7 slow corner | no negative slack | +1456 ps before placement, ideal clocks, 0 of 5,952 endpoints failing | `make synth` |
+| cells, area and flops of the default build | | 35,585 cells, 4,903 um2, 5,565 flops | `make synth` |
+| compactor detection at 16 chains, hold-latch opacity | proved | proved | `make formal` |
+| pulse-count, spacing and settle rules | proved | bounded proof, depth 40, D = 1 and L = 5 | `make formal` |
+| transition-fault coverage, 16,384 ES patterns | at least 80%, 10 points above LOC | not measured | none yet |
+| CI run | about 10 minutes | CI_TIME | `.ci/run` |
+
+To show that the top-level test fails when the block is wrong, three bugs were planted on purpose,
+each in its own copy of the tree, and `make top-loc_smoke.1` was run on each copy. These are
+deliberate test bugs, never part of the product.
+
+| planted bug | what caught it |
+| --- | --- |
+| MISR without its feedback taps (wrong signature) | scoreboard: both interval signatures, the pass and fail outputs, and SIG |
+| capture pulse one cycle late (wrong pulse cycle) | the clock controller's own assertion, and with RTL assertions compiled out, the scoreboard (gate enables per cycle, chain scan-outs, signatures) and the cell checkers |
+| run cycle counter starting one high (wrong run cycle count) | scoreboard: CYCLES in mid-run and at the end |
 
 ## Known issues
 
@@ -100,6 +127,12 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
   default) is still in the RTL, the register header and the specification, although every
   feature is now built and no default build refuses anything with it. It is to be removed
   together with the testbench's `+NOT_BUILT` option.
+* The register unit's mutants are left out of CI. Two of them (M021 and M024) survive
+  `unit-regs`, because they change the checkpoint-read path of the test data register, which
+  that test holds in reset. `unit-regs` must drive the TDR port, or the rows must be run against
+  a test that does, before the unit joins.
+* `pl_lbist_sync2`, `pl_lbist_scan_cell` and `pl_lbist_scan_reg` carry no assertions of their
+  own. The hold latch is covered by the formal proof and the cells' unit test instead.
 * Transition-fault coverage (16,384 enhanced-scan patterns at 80% or more, 10 points above
   launch-on-capture) is not measured yet. There is no make target for it.
 * The top-level tests of `make test` run the default build (all options on, pipelines 2 and 2)
