@@ -79,6 +79,7 @@ The checks need Verilator 5.052, slang, Yosys with `read_slang`, Verible and Pyt
 | `make top-NAME.SEED` | one top-level test |
 | `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy |
 | `make encode` | the top-up encoding measurement alone |
+| `make formal` | the SymbiYosys proofs (about 26 minutes, outside CI) |
 | `make synth` | synthesis and slow-corner timing with the OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
 
 The test command of the continuous integration (`.ci/run`, after it has installed the packages
@@ -98,16 +99,30 @@ as written there.
 | lint of the eight builds and the cells | clean | clean, every waiver commented | `make lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none, in all eight builds | `make elab` |
 | unit and top-level tests | all pass | 50 passed, 0 failed (11 unit tests, the encoding measurement, 38 top-level tests) | `make test` |
-| mutants of the units in CI | every one killed, at most 2 waived | MUTANT_RESULT | `make mutants` |
+| mutants of the units in CI | every one killed, at most 2 waived | 18 of the 20 rows of the six units in CI killed, 2 waived as equivalent (M014, M028); the register unit's 10 rows are not in CI (see Known issues) | `make mutants` |
 | top-up encoding, cubes of up to 600 care bits | at least 98% | 100% of 160 cubes (40 each at 100, 300, 450 and 600 care bits) | `make encode` |
 | top-up encoding, larger sample | at least 98% | 100% of 800 cubes (200 each at the same sizes) | `make encode ENCODE_ARGS="--cubes-per-size 200"` |
 | per-pattern overhead | at most 12 cycles | every configuration above 12 is refused; 12 runs and matches the model in each mode | `make top-corner_overhead.1` |
-| worst setup slack at 320 MHz, ASAP7 slow corner | no negative slack | +1456 ps before placement, ideal clocks, 0 of 5,952 endpoints failing | `make synth` |
-| cells, area and flops of the default build | | 35,585 cells, 4,903 um2, 5,565 flops | `make synth` |
+| worst setup slack at 320 MHz, ASAP7 slow corner | no negative slack | +1456 ps before placement, ideal clocks, 0 of 5,951 endpoints failing | `make synth` |
+| cells and area of the default build | | 35,613 cells, 4,908 um2 (per unit below) | `make synth` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved | `make formal` |
 | pulse-count, spacing and settle rules | proved | bounded proof, depth 40, D = 1 and L = 5 | `make formal` |
 | transition-fault coverage, 16,384 ES patterns | at least 80%, 10 points above LOC | not measured | none yet |
-| CI run | about 10 minutes | CI_TIME | `.ci/run` |
+| CI run | about 10 minutes | 41 minutes on this 8-core machine, most of it Verilator builds (lint and elab 3 minutes, tests 16, mutants 22) | `.ci/run` |
+
+The ten worst setup paths all start at the sequencer's abort flag and end in the clock
+controller (gate enables and strobe outputs), 32 cells deep with 1456 to 1470 ps of slack. Per
+unit, from `make synth`:
+
+| unit | cells | area (um2) | worst setup slack (ps) |
+| --- | --- | --- | --- |
+| registers and test data register (with the checkpoint table) | 21,715 | 2,956.3 | 1926.2 |
+| clock controller | 4,348 | 524.9 | 1456.3 |
+| pattern source | 2,490 | 382.7 | 2105.5 |
+| sequencer | 2,466 | 351.7 | 2067.0 |
+| mask unit | 2,374 | 360.0 | 2724.6 |
+| compactor | 2,214 | 331.5 | 2422.2 |
+| reset synchronizer and top | 6 | 1.1 | 2995.8 |
 
 To show that the top-level test fails when the block is wrong, three bugs were planted on purpose,
 each in its own copy of the tree, and `make top-loc_smoke.1` was run on each copy. These are
