@@ -27,9 +27,9 @@ through APB4 and through a test data register on the chip's TAP.
 
 The enhanced-scan cells (mux-D scan flop with hold latch, register wrapper, distribution
 pipelines) and the clock-gate wrapper ship with the block and are instantiated by the partition.
-The design is described in `doc/design.rst`, the ports and registers in `doc/interface.rst`, the
-review of the plan in `doc/design_review.rst`, and the register header for software is
-`sw/pl_lbist_regs.h`.
+The documents under `doc/` are the Passau-LBIST interface specification (everything seen at the
+ports and registers), the Passau-LBIST design note and the Passau-LBIST design review. Software
+sees the block through the C register header under `sw/`.
 
 ## Features
 
