@@ -140,9 +140,10 @@ def phase_shifter(rng):
     used = set()
     while len(taps) < NUM_CHAINS:
         triple = tuple(sorted(rng.sample(range(PRPG_WIDTH), 3)))
-        if rotation_class(triple) in used:
+        shape = rotation_class(triple)
+        if shape in used:
             continue
-        used.add(rotation_class(triple))
+        used.add(shape)
         taps.append(triple)
     return taps
 
