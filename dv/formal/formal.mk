@@ -12,13 +12,17 @@ FORMAL_TASKS := \
 
 .PHONY: formal formal-planted
 
+# Tasks run side by side; the three clock-controller runs take most of the time
+FORMAL_JOBS ?= 4
+
 formal:
-	@fail=0; for run in $(FORMAL_TASKS); do \
-	  file=$${run%%:*}; task=$${run#*:}; \
-	  $(FORMAL_DIR)/run_formal.sh $(FORMAL_DIR)/$$file.sby $$task \
-	    $(FORMAL_BUILD)/$$file/$$task || fail=1; \
-	done; \
-	if [ $$fail -eq 0 ]; then echo "formal passed"; else echo "formal FAILED"; exit 1; fi
+	@mkdir -p $(FORMAL_BUILD)
+	@for run in $(FORMAL_TASKS); do echo $$run; done \
+	  | xargs -P $(FORMAL_JOBS) -I{} sh -c 'run={}; file=$${run%%:*}; task=$${run#*:}; \
+	    $(FORMAL_DIR)/run_formal.sh $(FORMAL_DIR)/$$file.sby $$task $(FORMAL_BUILD)/$$file/$$task \
+	    > $(FORMAL_BUILD)/$$file.$$task.result 2>&1; rc=$$?; cat $(FORMAL_BUILD)/$$file.$$task.result; \
+	    exit $$rc'; \
+	if [ $$? -eq 0 ]; then echo "formal passed"; else echo "formal FAILED"; exit 1; fi
 
 # Every planted bug must make its proof fail
 formal-planted:
