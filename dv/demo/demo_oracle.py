@@ -77,13 +77,13 @@ class Netlist:
         # The numba kernel is compiled once and kept beside the netlist, because compiling takes a minute
         os.environ.setdefault("NUMBA_CACHE_DIR", os.path.join(os.path.dirname(os.path.abspath(path)), "numba_cache"))
         import numba
-        from kyupy import logic, verilog
+        from kyupy import logic
         import kyupy.logic_sim as logic_sim
 
         if hasattr(logic_sim.c_prop_4v_cpu, "py_func"):
             logic_sim.c_prop_4v_cpu = numba.njit(cache=True)(logic_sim.c_prop_4v_cpu.py_func)
 
-        circuit = self._load(path, verilog)
+        circuit = self._load(path)
         self.logic = logic
         self.sim = logic_sim.LogicSim4V(circuit, sims=2)
         position = {node.name: index for index, node in enumerate(circuit.s_nodes)}
@@ -106,7 +106,7 @@ class Netlist:
         self.from_mv[logic.ONE] = ONE
 
     @staticmethod
-    def _load(path, verilog):
+    def _load(path):
         stamp = os.stat(path)
         key = (os.path.abspath(path), stamp.st_size, stamp.st_mtime_ns)
         cache = path + ".kyupy.pkl"
@@ -117,6 +117,9 @@ class Netlist:
                 return circuit
         except (OSError, EOFError, pickle.UnpicklingError, ValueError):
             pass
+        # Parsing needs kyupy's cell library, whose import alone takes several seconds
+        from kyupy import verilog
+
         circuit = verilog.load(path)
         temporary = f"{cache}.{os.getpid()}"
         with open(temporary, "wb") as handle:
