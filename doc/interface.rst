@@ -430,9 +430,6 @@ Checks
    * - 0x13
      - ``NO_MASK`` (P)
      - per-pattern masks without ``MASK_EN``
-   * - 0x14
-     - ``NOT_BUILT`` (P)
-     - a feature that this release does not provide (see the README's known issues)
    * - 0x20
      - ``DIVIDER`` (P)
      - D = 0 or D > 8

@@ -8,11 +8,7 @@ module pl_lbist_cfg_check
 #(
     parameter bit HOLD_LATCH_EN = 1'b1,
     parameter bit DECOMP_EN = 1'b1,
-    parameter bit MASK_EN = 1'b1,
-    parameter bit LOS_BUILT = 1'b1,
-    parameter bit ES_BUILT = 1'b1,
-    parameter bit STAGGER_BUILT = 1'b1,
-    parameter bit CHANNELS_BUILT = 1'b1
+    parameter bit MASK_EN = 1'b1
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -42,7 +38,6 @@ module pl_lbist_cfg_check
     logic no_hold_latch;
     logic no_decomp;
     logic no_mask;
-    logic not_built;
     logic divider;
     logic chan_divider;
     logic chain_len;
@@ -88,8 +83,6 @@ module pl_lbist_cfg_check
     flags.no_hold_latch = !HOLD_LATCH_EN && pat.mode == MODE_ES;
     flags.no_decomp = !DECOMP_EN && channel_use;
     flags.no_mask = !MASK_EN && pat.ppm_en;
-    flags.not_built = (!LOS_BUILT && pat.mode == MODE_LOS) || (!ES_BUILT && pat.mode == MODE_ES)
-        || (!STAGGER_BUILT && pat.stagger_en) || (!CHANNELS_BUILT && channel_use);
     flags.divider = pat.divider == '0 || pat.divider > DIV_W'(MAX_DIVIDER);
     flags.chan_divider = pat.divider == DIV_W'(1) && channel_use;
     flags.chain_len = run_checks && (run.chain_len < CHAIN_LEN_W'(MIN_LOAD_LEN)
@@ -210,7 +203,6 @@ module pl_lbist_cfg_check
     else if (s1_flags_r.no_hold_latch) code = ERR_NO_HOLD_LATCH;
     else if (s1_flags_r.no_decomp) code = ERR_NO_DECOMP;
     else if (s1_flags_r.no_mask) code = ERR_NO_MASK;
-    else if (s1_flags_r.not_built) code = ERR_NOT_BUILT;
     else if (s1_flags_r.divider) code = ERR_DIVIDER;
     else if (s1_flags_r.chan_divider) code = ERR_CHAN_DIVIDER;
     else if (s1_flags_r.chain_len) code = ERR_CHAIN_LEN;

@@ -7,12 +7,7 @@ module pl_lbist_seq
 #(
     parameter bit HOLD_LATCH_EN = 1'b1,
     parameter bit DECOMP_EN = 1'b1,
-    parameter bit MASK_EN = 1'b1,
-    // Features refused with ERR_NOT_BUILT until they run end to end at the top level
-    parameter bit LOS_BUILT = 1'b1,
-    parameter bit ES_BUILT = 1'b1,
-    parameter bit STAGGER_BUILT = 1'b1,
-    parameter bit CHANNELS_BUILT = 1'b1
+    parameter bit MASK_EN = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -142,13 +137,9 @@ module pl_lbist_seq
   logic apply_accept;
 
   pl_lbist_cfg_check #(
-      .HOLD_LATCH_EN (HOLD_LATCH_EN),
-      .DECOMP_EN     (DECOMP_EN),
-      .MASK_EN       (MASK_EN),
-      .LOS_BUILT     (LOS_BUILT),
-      .ES_BUILT      (ES_BUILT),
-      .STAGGER_BUILT (STAGGER_BUILT),
-      .CHANNELS_BUILT(CHANNELS_BUILT)
+      .HOLD_LATCH_EN(HOLD_LATCH_EN),
+      .DECOMP_EN    (DECOMP_EN),
+      .MASK_EN      (MASK_EN)
   ) u_cfg_check (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

@@ -144,7 +144,6 @@
 #define PL_LBIST_ERR_NO_HOLD_LATCH   0x11u
 #define PL_LBIST_ERR_NO_DECOMP       0x12u
 #define PL_LBIST_ERR_NO_MASK         0x13u
-#define PL_LBIST_ERR_NOT_BUILT       0x14u
 #define PL_LBIST_ERR_DIVIDER         0x20u
 #define PL_LBIST_ERR_CHAN_DIVIDER    0x21u
 #define PL_LBIST_ERR_CHAIN_LEN       0x22u

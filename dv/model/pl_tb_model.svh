@@ -7,7 +7,6 @@ class pl_tb_model;
   bit mask_en;
   int se_pipe;
   int hu_pipe;
-  int unsigned not_built = 0;
 
   // Staged configuration as written, and the run requests
   bit [31:0] cfg_mode = 32'h0000_0010;
@@ -240,7 +239,7 @@ class pl_tb_model;
     else if (!tm_ready) start_error = ERR_START_NO_TM;
     else
       start_error = pl_tb_model_cfg::check(
-          run, cfgs[0], hold_latch_en, decomp_en, mask_en, not_built, 0, cfgs[0].mode
+          run, cfgs[0], hold_latch_en, decomp_en, mask_en, 0, cfgs[0].mode
       );
     if (start_error != ERR_NONE) begin
       error_end = start_error;
@@ -361,8 +360,7 @@ class pl_tb_model;
     pat = pl_tb_model_cfg::decode_pat(applies[i].cfg_mode, applies[i].cfg_domain,
                                       applies[i].static_mask, mask_en);
     applies[i].error =
-        pl_tb_model_cfg::check(run, pat, hold_latch_en, decomp_en, mask_en, not_built, 1,
-                               cfgs[0].mode);
+        pl_tb_model_cfg::check(run, pat, hold_latch_en, decomp_en, mask_en, 1, cfgs[0].mode);
     if (applies[i].error != ERR_NONE) return 0;
     applies[i].pending_from = abs_cycle(ra + 3);
     if (boundary < 0) begin

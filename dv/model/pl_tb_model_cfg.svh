@@ -108,30 +108,22 @@ class pl_tb_model_cfg;
 
   // Configuration checks, first failing one wins. APPLY runs the pattern-level ones only.
   static function err_code_e check(pl_tb_run_t run, pl_tb_pat_t pat, bit hold_latch_en,
-                                   bit decomp_en, bit mask_en, int unsigned not_built,
-                                   bit is_apply, launch_mode_e active_mode = MODE_LOC);
+                                   bit decomp_en, bit mask_en, bit is_apply,
+                                   launch_mode_e active_mode = MODE_LOC);
     bit channels = run.topup || run.scanout || pat.ppm;
     bit [3:0] short_se = '0;
     bit [3:0] short_hu = '0;
-    int unsigned used = 0;
 
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       short_se[d] = pat.domain_en[d] && (pat.se_settle >= pat.spacing[d]);
       short_hu[d] = pat.domain_en[d] && (pat.hu_settle >= pat.spacing[d]);
     end
-    if (pat.mode == MODE_LOS) used |= NB_LOS;
-    if (pat.mode == MODE_ES) used |= NB_ES;
-    if (pat.stagger) used |= NB_STAGGER;
-    if (run.topup) used |= NB_TOPUP;
-    if (pat.ppm) used |= NB_PPM;
-    if (run.scanout) used |= NB_SCANOUT;
 
     if (pat.mode == MODE_RSV) return ERR_MODE_INVALID;
     if (is_apply && pat.mode != active_mode) return ERR_MODE_INVALID;
     if (pat.mode == MODE_ES && !hold_latch_en) return ERR_NO_HOLD_LATCH;
     if (channels && !decomp_en) return ERR_NO_DECOMP;
     if (pat.ppm && !mask_en) return ERR_NO_MASK;
-    if ((used & not_built) != 0) return ERR_NOT_BUILT;
     if (pat.divider == 0 || pat.divider > MAX_DIVIDER) return ERR_DIVIDER;
     if (pat.divider == 1 && channels) return ERR_CHAN_DIVIDER;
     if (!is_apply && (run.chain_len < min_chain_len || run.chain_len > MAX_CHAIN_LEN))

@@ -1,13 +1,5 @@
 // Types and constants of the reference model
 
-// Features the testbench is told are not built, refused with NOT_BUILT
-localparam int unsigned NB_LOS = 1;
-localparam int unsigned NB_ES = 2;
-localparam int unsigned NB_STAGGER = 4;
-localparam int unsigned NB_TOPUP = 8;
-localparam int unsigned NB_PPM = 16;
-localparam int unsigned NB_SCANOUT = 32;
-
 // Chain map of the testbench partition
 localparam int unsigned DEMO_CHAINS = 16;
 localparam int unsigned DEMO_CHAIN_LEN = 250;

@@ -94,7 +94,6 @@ package pl_lbist_pkg;
     ERR_NO_HOLD_LATCH  = 8'h11,
     ERR_NO_DECOMP      = 8'h12,
     ERR_NO_MASK        = 8'h13,
-    ERR_NOT_BUILT      = 8'h14,
     ERR_DIVIDER        = 8'h20,
     ERR_CHAN_DIVIDER   = 8'h21,
     ERR_CHAIN_LEN      = 8'h22,

@@ -163,12 +163,11 @@ module tb_model;
     pat = pl_tb_model_cfg::decode_pat(loc_d1, domain_word(4'hf, 1, 1, 1, 1), '0, 1);
     expect_eq("LOC D=1 four domains W", pat.window, 8);
     expect_eq("LOC D=1 SE=2 overhead", pl_tb_model_cfg::overhead(pat), 12);
-    expect_eq("LOC D=1 SE=2 accepted", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0, 0), ERR_NONE);
+    expect_eq("LOC D=1 SE=2 accepted", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0), ERR_NONE);
     pat = pl_tb_model_cfg::decode_pat(mode_word(MODE_LOC, 1, 1, 3, 0),
                                       domain_word(4'hf, 1, 1, 1, 1), '0, 1);
     expect_eq("LOC D=1 SE=3 overhead", pl_tb_model_cfg::overhead(pat), 14);
-    expect_eq("LOC D=1 SE=3 refused", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0, 0),
-              ERR_OVERHEAD);
+    expect_eq("LOC D=1 SE=3 refused", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0), ERR_OVERHEAD);
 
     // ES at D = 1, four staggered domains of spacing 1: 1 + 0 + 8 + 0
     pat = pl_tb_model_cfg::decode_pat(mode_word(MODE_ES, 1, 1, 0, 0), domain_word(4'hf, 1, 1, 1, 1),
@@ -179,78 +178,78 @@ module tb_model;
     pat = pl_tb_model_cfg::decode_pat(mode_word(MODE_LOC, 2, 1, 0, 0),
                                       domain_word(4'hf, 3, 3, 3, 4), '0, 1);
     expect_eq("spacings 3,3,3,4 W", pat.window, 24);
-    expect_eq("spacings 3,3,3,4 refused", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0, 0),
+    expect_eq("spacings 3,3,3,4 refused", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0),
               ERR_OVERHEAD);
 
     // Check table, one case per code
-    check_case("mode 3", 32'h3 | mode_word(MODE_LOC, 0, 0, 0, 0), 4'hf, 256, 4, 2, 1, 1, 1, 0,
+    check_case("mode 3", 32'h3 | mode_word(MODE_LOC, 0, 0, 0, 0), 4'hf, 256, 4, 2, 1, 1, 1,
                ERR_MODE_INVALID);
-    check_case("ES without latch", mode_word(MODE_ES, 2, 0, 0, 0), 4'hf, 256, 4, 2, 0, 1, 1, 0,
+    check_case("ES without latch", mode_word(MODE_ES, 2, 0, 0, 0), 4'hf, 256, 4, 2, 0, 1, 1,
                ERR_NO_HOLD_LATCH);
     check_case("top-up without channels", mode_word(MODE_LOC, 2, 0, 0, 0) | (1 << TOPUP_BIT), 4'hf,
-               256, 4, 2, 1, 0, 1, 0, ERR_NO_DECOMP);
+               256, 4, 2, 1, 0, 1, ERR_NO_DECOMP);
     check_case("masks without mask unit", mode_word(MODE_LOC, 2, 0, 0, 0) | (1 << PPM_BIT), 4'hf,
-               256, 4, 2, 1, 1, 0, 0, ERR_NO_MASK);
-    check_case("LOS not built", mode_word(MODE_LOS, 2, 0, 0, 0), 4'hf, 256, 4, 2, 1, 1, 1, NB_LOS,
-               ERR_NOT_BUILT);
-    check_case("divider 0", mode_word(MODE_LOC, 0, 0, 0, 0), 4'hf, 256, 4, 2, 1, 1, 1, 0,
-               ERR_DIVIDER);
-    check_case("divider 9", mode_word(MODE_LOC, 9, 0, 0, 0), 4'hf, 256, 4, 2, 1, 1, 1, 0,
-               ERR_DIVIDER);
+               256, 4, 2, 1, 1, 0, ERR_NO_MASK);
+    check_case("ES with top-up, masks and scan-out", mode_word(MODE_ES, 2, 0, 0, 0
+               ) | (1 << TOPUP_BIT) | (1 << PPM_BIT) | (1 << SCANOUT_BIT), 4'hf, 256, 4, 2, 1, 1, 1,
+               ERR_NONE);
+    check_case("LOS staggered", mode_word(MODE_LOS, 2, 1, 0, 0), 4'h3, 256, 4, 2, 1, 1, 1,
+               ERR_NONE);
+    check_case("divider 0", mode_word(MODE_LOC, 0, 0, 0, 0), 4'hf, 256, 4, 2, 1, 1, 1, ERR_DIVIDER);
+    check_case("divider 9", mode_word(MODE_LOC, 9, 0, 0, 0), 4'hf, 256, 4, 2, 1, 1, 1, ERR_DIVIDER);
     check_case("divider 1 with scan-out", mode_word(MODE_LOC, 1, 0, 0, 0) | (1 << SCANOUT_BIT),
-               4'hf, 256, 4, 2, 1, 1, 1, 0, ERR_CHAN_DIVIDER);
-    check_case("length 0", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 0, 4, 2, 1, 1, 1, 0,
+               4'hf, 256, 4, 2, 1, 1, 1, ERR_CHAN_DIVIDER);
+    check_case("length 0", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 0, 4, 2, 1, 1, 1, ERR_CHAIN_LEN);
+    check_case("length 257", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 257, 4, 2, 1, 1, 1,
                ERR_CHAIN_LEN);
-    check_case("length 257", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 257, 4, 2, 1, 1, 1, 0,
+    check_case("length 1 in LOS", mode_word(MODE_LOS, 2, 0, 0, 0), 4'hf, 1, 4, 2, 1, 1, 1,
                ERR_CHAIN_LEN);
-    check_case("length 1 in LOS", mode_word(MODE_LOS, 2, 0, 0, 0), 4'hf, 1, 4, 2, 1, 1, 1, 0,
+    check_case("length 4 in LOC", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 4, 4, 2, 1, 1, 1,
                ERR_CHAIN_LEN);
-    check_case("length 4 in LOC", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 4, 4, 2, 1, 1, 1, 0,
-               ERR_CHAIN_LEN);
-    check_case("length 5 in LOC", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 5, 4, 2, 1, 1, 1, 0,
+    check_case("length 5 in LOC", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 5, 4, 2, 1, 1, 1,
                ERR_NONE);
     check_case("masks at length 39", mode_word(MODE_LOC, 2, 0, 0, 0) | (1 << PPM_BIT), 4'hf, 39, 4,
-               2, 1, 1, 1, 0, ERR_LEN_CHANNEL);
+               2, 1, 1, 1, ERR_LEN_CHANNEL);
     check_case("top-up at length 7", mode_word(MODE_LOC, 2, 0, 0, 0) | (1 << TOPUP_BIT), 4'hf, 7, 4,
-               2, 1, 1, 1, 0, ERR_LEN_CHANNEL);
+               2, 1, 1, 1, ERR_LEN_CHANNEL);
     check_case("top-up at length 8", mode_word(MODE_LOC, 2, 0, 0, 0) | (1 << TOPUP_BIT), 4'hf, 8, 4,
-               2, 1, 1, 1, 0, ERR_NONE);
-    check_case("no patterns", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 0, 2, 1, 1, 1, 0,
+               2, 1, 1, 1, ERR_NONE);
+    check_case("no patterns", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 0, 2, 1, 1, 1,
                ERR_PATTERN_COUNT);
-    check_case("no interval", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 4, 0, 1, 1, 1, 0,
+    check_case("no interval", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 4, 0, 1, 1, 1,
                ERR_INTERVAL_LEN);
-    check_case("33 intervals", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 33, 1, 1, 1, 1, 0,
+    check_case("33 intervals", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 33, 1, 1, 1, 1,
                ERR_INTERVAL_COUNT);
-    check_case("32 intervals", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 32, 1, 1, 1, 1, 0,
+    check_case("32 intervals", mode_word(MODE_LOC, 2, 0, 0, 0), 4'hf, 256, 32, 1, 1, 1, 1,
                ERR_NONE);
-    check_case("no domain", mode_word(MODE_LOC, 2, 0, 0, 0), 4'h0, 256, 4, 2, 1, 1, 1, 0,
+    check_case("no domain", mode_word(MODE_LOC, 2, 0, 0, 0), 4'h0, 256, 4, 2, 1, 1, 1,
                ERR_DOMAIN_EMPTY);
     check_case("LOS settle at spacing", mode_word(MODE_LOS, 2, 0, 1, 0), 4'h1, 256, 4, 2, 1, 1, 1,
-               0, ERR_SE_SETTLE);
+               ERR_SE_SETTLE);
     check_case("LOS settle below spacing", mode_word(MODE_LOS, 2, 0, 1, 0), 4'h2, 256, 4, 2, 1, 1,
-               1, 0, ERR_NONE);
-    check_case("ES settle at spacing", mode_word(MODE_ES, 2, 0, 0, 2), 4'h2, 256, 4, 2, 1, 1, 1, 0,
+               1, ERR_NONE);
+    check_case("ES settle at spacing", mode_word(MODE_ES, 2, 0, 0, 2), 4'h2, 256, 4, 2, 1, 1, 1,
                ERR_HU_SETTLE);
-    check_case("first failing check wins", 32'h3, 4'h0, 0, 0, 0, 1, 1, 1, 0, ERR_MODE_INVALID);
+    check_case("first failing check wins", 32'h3, 4'h0, 0, 0, 0, 1, 1, 1, ERR_MODE_INVALID);
 
     // APPLY runs only the pattern-level checks
     pat = pl_tb_model_cfg::decode_pat(mode_word(MODE_LOC, 2, 0, 0, 0),
                                       domain_word(4'hf, 1, 2, 3, 4), '0, 1);
     run.patterns = 0;
-    expect_eq("APPLY skips the pattern count", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0, 1),
+    expect_eq("APPLY skips the pattern count", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 1),
               ERR_NONE);
-    expect_eq("START checks the pattern count", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0, 0),
+    expect_eq("START checks the pattern count", pl_tb_model_cfg::check(run, pat, 1, 1, 1, 0),
               ERR_PATTERN_COUNT);
   endtask
 
   // Spacings are 1, 2, 3, 4 for domains 0 to 3
   function automatic void check_case(string name, bit [31:0] mode, bit [3:0] enable, int length,
                                      int patterns, int interval, bit hold_latch, bit decomp,
-                                     bit mask, int unsigned not_built, err_code_e expected);
+                                     bit mask, err_code_e expected);
     pl_tb_run_t run = pl_tb_model_cfg::decode_run(mode, length, patterns, interval, 1, 0);
     pl_tb_pat_t pat = pl_tb_model_cfg::decode_pat(mode, domain_word(enable, 1, 2, 3, 4), '0, mask);
-    expect_eq({"check ", name}, pl_tb_model_cfg::check(
-              run, pat, hold_latch, decomp, mask, not_built, 0), expected);
+    expect_eq({"check ", name}, pl_tb_model_cfg::check(run, pat, hold_latch, decomp, mask, 0),
+              expected);
   endfunction
 
   //--------------------------------------------------------------------------------------------

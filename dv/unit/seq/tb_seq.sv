@@ -3,8 +3,8 @@ module tb_seq;
   import pl_lbist_pkg::*;
   import tb_seq_ref_pkg::*;
 
-  localparam int NUM_CHECKS = 20;
-  localparam int ALL_ON = 15;
+  localparam int NUM_CHECKS = 8;
+  localparam int ALL_ON = 7;
   localparam int TIMEOUT = 20000;
 
   logic clk = 1'b0;
@@ -27,23 +27,9 @@ module tb_seq;
 
   function automatic build_t build_of(int i);
     build_t b;
-    if (i < 16) begin
-      b.hold_latch = (i & 1) != 0;
-      b.decomp = (i & 2) != 0;
-      b.mask = (i & 4) != 0;
-      b.los = (i & 8) != 0;
-      b.es = (i & 8) != 0;
-      b.stagger = (i & 8) != 0;
-      b.channels = (i & 8) != 0;
-    end else begin
-      b.hold_latch = 1'b1;
-      b.decomp = 1'b1;
-      b.mask = 1'b1;
-      b.los = i != 16;
-      b.es = i != 17;
-      b.stagger = i != 18;
-      b.channels = i != 19;
-    end
+    b.hold_latch = (i & 1) != 0;
+    b.decomp = (i & 2) != 0;
+    b.mask = (i & 4) != 0;
     return b;
   endfunction
 
@@ -64,18 +50,13 @@ module tb_seq;
   err_code_e sw_code[NUM_CHECKS];
 
   for (genvar i = 0; i < NUM_CHECKS; i++) begin : g_check
-    localparam bit HL = (i < 16) ? ((i & 1) != 0) : 1'b1;
-    localparam bit DC = (i < 16) ? ((i & 2) != 0) : 1'b1;
-    localparam bit MK = (i < 16) ? ((i & 4) != 0) : 1'b1;
-    localparam bit ALL = (i & 8) != 0;
+    localparam bit HL = (i & 1) != 0;
+    localparam bit DC = (i & 2) != 0;
+    localparam bit MK = (i & 4) != 0;
     pl_lbist_cfg_check #(
-        .HOLD_LATCH_EN (HL),
-        .DECOMP_EN     (DC),
-        .MASK_EN       (MK),
-        .LOS_BUILT     ((i < 16) ? ALL : (i != 16)),
-        .ES_BUILT      ((i < 16) ? ALL : (i != 17)),
-        .STAGGER_BUILT ((i < 16) ? ALL : (i != 18)),
-        .CHANNELS_BUILT((i < 16) ? ALL : (i != 19))
+        .HOLD_LATCH_EN(HL),
+        .DECOMP_EN    (DC),
+        .MASK_EN      (MK)
     ) u_check (
         .i_clk         (clk),
         .i_rst_n       (rst_n),
@@ -110,7 +91,6 @@ module tb_seq;
   } stim_t;
 
   int code_hits[int];
-  int nb_hits[NUM_CHECKS];
   int sched_checked = 0;
   int sched_unrepresentable = 0;
 
@@ -373,7 +353,6 @@ module tb_seq;
               ));
       end
       code_hits[int'(want)]++;
-      if (i >= 16 && want == ERR_NOT_BUILT) nb_hits[i]++;
     end
 
     if (s.directed && sw_code[ALL_ON] != s.want_code) begin
@@ -466,15 +445,12 @@ module tb_seq;
     // Every check row must have been reached
     foreach (code_hits[c]) $display("  code %02x: %0d", c, code_hits[c]);
     for (int c = 'h10; c <= 'h2a; c++) begin
-      if ((c <= 'h14 || c >= 'h20) && !code_hits.exists(c)) begin
+      if ((c <= 'h13 || c >= 'h20) && !code_hits.exists(c)) begin
         error($sformatf("check row %02x never reached", c));
       end
     end
     if (!code_hits.exists('h02) || !code_hits.exists('h00))
       error("START_NO_TM or pass never reached");
-    for (int i = 16; i < NUM_CHECKS; i++) begin
-      if (nb_hits[i] == 0) error($sformatf("NOT_BUILT never reached on check %0d", i));
-    end
     $display("configuration check: schedule compared on %0d requests, %0d not representable",
              sched_checked, sched_unrepresentable);
   endtask
@@ -532,12 +508,7 @@ module tb_seq;
   int underruns;
   int abort_y;
 
-  pl_lbist_seq #(
-      .LOS_BUILT     (1'b1),
-      .ES_BUILT      (1'b1),
-      .STAGGER_BUILT (1'b1),
-      .CHANNELS_BUILT(1'b1)
-  ) u_dut (
+  pl_lbist_seq u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_start_req       (start_req),

@@ -2,15 +2,11 @@
 package tb_seq_ref_pkg;
   import pl_lbist_pkg::*;
 
-  // Build options and features a check instance is built with
+  // Build options of a check instance
   typedef struct {
     bit hold_latch;
     bit decomp;
     bit mask;
-    bit los;
-    bit es;
-    bit stagger;
-    bit channels;
   } build_t;
 
   typedef struct {
@@ -111,9 +107,6 @@ package tb_seq_ref_pkg;
     if (pat.mode == MODE_ES && !b.hold_latch) return ERR_NO_HOLD_LATCH;
     if (chan && !b.decomp) return ERR_NO_DECOMP;
     if (pat.ppm_en && !b.mask) return ERR_NO_MASK;
-    if ((pat.mode == MODE_LOS && !b.los) || (pat.mode == MODE_ES && !b.es)
-        || (pat.stagger_en && !b.stagger) || (chan && !b.channels))
-      return ERR_NOT_BUILT;
     if (d == 0 || d > 8) return ERR_DIVIDER;
     if (d == 1 && chan) return ERR_CHAN_DIVIDER;
     if (!apply && (len < 5 || len > 256)) return ERR_CHAIN_LEN;
