@@ -37,4 +37,10 @@ module pl_lbist_scan_reg #(
 
   assign o_so = o_q[WIDTH-1];
 
+  // Chain order
+`ifndef SYNTHESIS
+  a_chain_shift :
+  assert property (@(posedge i_clk) i_scan_en |=> o_q == WIDTH'($past({o_q, i_si})));
+`endif
+
 endmodule

@@ -24,4 +24,23 @@ module pl_lbist_sync2 #(
 
   assign o_q = sync_r;
 
+`ifndef SYNTHESIS
+  // verilog_format: off
+
+  // Stable input reaches the output two edges later
+  a_stable_input_crosses :
+  assert property (@(posedge i_clk)
+      i_rst_n ##1 i_rst_n && $stable(i_d) ##1 $stable(i_d) |-> o_q == i_d);
+
+  // The output never runs ahead of the two flops
+  a_no_early_output :
+  assert property (@(posedge i_clk)
+      i_rst_n ##1 i_rst_n ##1 $changed(o_q) |-> o_q == $past(i_d, 2));
+
+  a_reset_value :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_q == RESET_VALUE);
+
+  // verilog_format: on
+`endif
+
 endmodule

@@ -226,6 +226,36 @@ module tb_regs;
   bit [31:0] lo_read_misr_high;
   bit lo_read_seen;
 
+  // TAP side, with TCK at one eighth of i_clk (40 MHz against 320 MHz)
+  localparam int unsigned TCK_HALF = 40;
+  localparam int unsigned TDR_W = 47;
+  localparam int unsigned TDR_WINDOW = 6;
+  localparam bit [1:0] OP_NOP = 2'd0;
+  localparam bit [1:0] OP_READ = 2'd1;
+  localparam bit [1:0] OP_WRITE = 2'd2;
+  localparam bit [1:0] OP_NOP3 = 2'd3;
+
+  typedef struct {
+    bit        done;
+    bit        error;
+    bit        busy;
+    bit        overrun;
+    bit        clk_reset;
+    bit        tag;
+    bit [8:0]  zero;
+    bit [31:0] rdata;
+  } response_t;
+
+  bit tap_owned = 1'b0;
+  bit tdr_tag = 1'b0;
+  bit take_armed = 1'b0;
+  bit take_write;
+  bit [11:0] take_addr;
+  bit [31:0] take_data;
+  longint unsigned take_cycle;
+  int cov_tdr_access = 0;
+  int cov_tdr_meet = 0;
+
   // Pulse log of build 0: cycles of each request pulse
   longint unsigned start_cycles[$];
   longint unsigned abort_cycles[$];
@@ -380,15 +410,17 @@ module tb_regs;
     pstrb <= 4'(rand64());
     pprot <= 3'(rand64());
 
-    // The TCK side sits in reset here, so its inputs carry noise and TDO must stay low. The TDR
-    // has its own unit test.
-    tck <= 1'(rand64());
-    trst_n <= 1'b0;
-    tdr_select <= 1'(rand64());
-    tdr_capture <= 1'(rand64());
-    tdr_shift <= 1'(rand64());
-    tdr_update <= 1'(rand64());
-    tdi <= 1'(rand64());
+    // Outside the TDR tests the TCK side sits in reset, so its inputs carry noise and TDO must
+    // stay low
+    if (!tap_owned) begin
+      tck <= 1'(rand64());
+      trst_n <= 1'b0;
+      tdr_select <= 1'(rand64());
+      tdr_capture <= 1'(rand64());
+      tdr_shift <= 1'(rand64());
+      tdr_update <= 1'(rand64());
+      tdi <= 1'(rand64());
+    end
 
     // Sequencer stand-in, held at its reset values while the sequencer is in reset
     if (random_standin) randomize_standin();
@@ -473,8 +505,8 @@ module tb_regs;
       end
       if (e.in_reset && (prdata[b] !== '0 || pslverr[b] !== 1'b0))
         fail($sformatf("build %0d APB response not zero in reset", b));
-      if (start_req[b] !== e.start_req || abort_req[b] !== e.abort_req ||
-          apply_req[b] !== e.apply_req)
+      if (e.outputs_known && (start_req[b] !== e.start_req || abort_req[b] !== e.abort_req ||
+          apply_req[b] !== e.apply_req))
         fail($sformatf(
              "build %0d requests start %b abort %b apply %b, expected %b %b %b",
              b,
@@ -485,11 +517,14 @@ module tb_regs;
              e.abort_req,
              e.apply_req
              ));
-      if (test_mode[b] !== e.test_mode) fail($sformatf("build %0d test mode %b", b, test_mode[b]));
-      if (irq[b] !== e.irq) fail($sformatf("build %0d irq %b, expected %b", b, irq[b], e.irq));
-      if (tdo[b] !== 1'b0) fail($sformatf("build %0d TDO not low", b));
-      if (staged_run[b] !== e.staged_run) fail($sformatf("build %0d staged run fields", b));
-      if (staged_pat[b] !== e.staged_pat) fail($sformatf("build %0d staged pattern fields", b));
+      if (e.outputs_known) begin
+        if (test_mode[b] !== e.test_mode)
+          fail($sformatf("build %0d test mode %b", b, test_mode[b]));
+        if (irq[b] !== e.irq) fail($sformatf("build %0d irq %b, expected %b", b, irq[b], e.irq));
+        if (staged_run[b] !== e.staged_run) fail($sformatf("build %0d staged run fields", b));
+        if (staged_pat[b] !== e.staged_pat) fail($sformatf("build %0d staged pattern fields", b));
+      end
+      if (!tap_owned && tdo[b] !== 1'b0) fail($sformatf("build %0d TDO not low", b));
       if (e.active_known) begin
         if (active_run[b] !== e.active_run) fail($sformatf("build %0d active run fields", b));
         if (active_pat[b] !== e.active_pat) fail($sformatf("build %0d active pattern fields", b));
@@ -1269,7 +1304,6 @@ module tb_regs;
     header_is("PL_LBIST_ERR_NO_HOLD_LATCH", 'h11, longint'(ERR_NO_HOLD_LATCH));
     header_is("PL_LBIST_ERR_NO_DECOMP", 'h12, longint'(ERR_NO_DECOMP));
     header_is("PL_LBIST_ERR_NO_MASK", 'h13, longint'(ERR_NO_MASK));
-    header_is("PL_LBIST_ERR_NOT_BUILT", 'h14, longint'(ERR_NOT_BUILT));
     header_is("PL_LBIST_ERR_DIVIDER", 'h20, longint'(ERR_DIVIDER));
     header_is("PL_LBIST_ERR_CHAN_DIVIDER", 'h21, longint'(ERR_CHAN_DIVIDER));
     header_is("PL_LBIST_ERR_CHAIN_LEN", 'h22, longint'(ERR_CHAIN_LEN));
@@ -1286,6 +1320,403 @@ module tb_regs;
       fail($sformatf("header table has %0d names, %0d checked", tb_header_count(), header_checked));
   endtask
   /* verilator lint_on WIDTHEXPAND */
+
+  // One TCK cycle. The TAP state is set after the falling edge and TDO is sampled before the
+  // rising edge. A request armed for this cycle is taken by the model at the rising edge.
+  task automatic tck_cycle(bit capture, bit shift, bit update, bit data_in,
+                           output bit data_out[NUM_BUILDS]);
+    tdr_capture = capture;
+    tdr_shift = shift;
+    tdr_update = update;
+    tdi = data_in;
+    #(TCK_HALF);
+    for (int b = 0; b < NUM_BUILDS; b++) data_out[b] = tdo[b];
+    tck = 1'b1;
+    if (update && take_armed) begin
+      for (int b = 0; b < NUM_BUILDS; b++) begin
+        models[b].tdr_begin(take_write, take_addr, take_data, TDR_WINDOW);
+      end
+      take_cycle = cycle;
+      take_armed = 1'b0;
+    end
+    #(TCK_HALF);
+    tck = 1'b0;
+  endtask
+
+  task automatic tck_idle(int unsigned count);
+    bit unused[NUM_BUILDS];
+    repeat (count) tck_cycle(1'b0, 1'b0, 1'b0, 1'b0, unused);
+  endtask
+
+  // Select-DR-Scan, Capture-DR, Shift-DR, Exit1-DR, Update-DR, then rti cycles in Run-Test/Idle.
+  // With rti = 0 the next scan follows on the shortest path.
+  task automatic scan_dr(bit [1:0] op, bit [11:0] addr, bit [31:0] data, int unsigned rti,
+                         output response_t rsp[NUM_BUILDS]);
+    bit [TDR_W-1:0] word_in;
+    bit [TDR_W-1:0] word_out[NUM_BUILDS];
+    bit out[NUM_BUILDS];
+    word_in = {data, addr, tdr_tag, op};
+    tck_cycle(1'b0, 1'b0, 1'b0, 1'b0, out);
+    tck_cycle(1'b1, 1'b0, 1'b0, 1'b0, out);
+    for (int i = 0; i < TDR_W; i++) begin
+      tck_cycle(1'b0, 1'b1, 1'b0, word_in[i], out);
+      for (int b = 0; b < NUM_BUILDS; b++) word_out[b][i] = out[b];
+    end
+    tck_cycle(1'b0, 1'b0, 1'b0, 1'b0, out);
+    take_armed = op == OP_READ || op == OP_WRITE;
+    take_write = op == OP_WRITE;
+    take_addr  = addr;
+    take_data  = data;
+    tck_cycle(1'b0, 1'b0, 1'b1, 1'b0, out);
+    tck_idle(rti);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      rsp[b].done = word_out[b][0];
+      rsp[b].error = word_out[b][1];
+      rsp[b].busy = word_out[b][2];
+      rsp[b].overrun = word_out[b][3];
+      rsp[b].clk_reset = word_out[b][4];
+      rsp[b].tag = word_out[b][5];
+      rsp[b].zero = word_out[b][14:6];
+      rsp[b].rdata = word_out[b][46:15];
+    end
+  endtask
+
+  // A capture with nothing to report
+  function automatic void expect_quiet(response_t rsp[NUM_BUILDS], bit clk_reset, string what);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      if (rsp[b].done || rsp[b].error || rsp[b].busy || rsp[b].overrun || rsp[b].tag ||
+          rsp[b].zero != '0 || rsp[b].rdata != '0 || rsp[b].clk_reset != clk_reset)
+        fail($sformatf(
+             "build %0d %s: response %b%b%b%b%b%b data 0x%08h, expected only clock reset %b",
+             b,
+             what,
+             rsp[b].tag,
+             rsp[b].clk_reset,
+             rsp[b].overrun,
+             rsp[b].busy,
+             rsp[b].error,
+             rsp[b].done,
+             rsp[b].rdata,
+             clk_reset
+             ));
+    end
+  endfunction
+
+  // The answer to the last request, from each build's model
+  function automatic void expect_answer(response_t rsp[NUM_BUILDS], bit tag, string what);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      if (!models[b].tdr_answered) begin
+        fail($sformatf("build %0d %s: model has no answer", b, what));
+        continue;
+      end
+      if (!rsp[b].done || rsp[b].busy || rsp[b].overrun || rsp[b].clk_reset || rsp[b].zero != '0)
+        fail($sformatf(
+             "build %0d %s: done %b busy %b overrun %b clock reset %b",
+             b,
+             what,
+             rsp[b].done,
+             rsp[b].busy,
+             rsp[b].overrun,
+             rsp[b].clk_reset
+             ));
+      if (rsp[b].tag !== tag) fail($sformatf("build %0d %s: tag %b", b, what, rsp[b].tag));
+      if (rsp[b].error !== models[b].tdr_err)
+        fail($sformatf(
+             "build %0d %s: error %b, expected %b", b, what, rsp[b].error, models[b].tdr_err));
+      if (models[b].tdr_known && rsp[b].rdata !== models[b].tdr_rdata)
+        fail(
+            $sformatf(
+            "build %0d %s: data 0x%08h, expected 0x%08h", b, what, rsp[b].rdata, models[b].tdr_rdata
+            ));
+    end
+  endfunction
+
+  // Request, then one no-op poll after rti cycles in Run-Test/Idle, which must see the answer
+  task automatic tdr_access(bit write, bit [11:0] addr, bit [31:0] data, string what,
+                            int unsigned rti = 1);
+    response_t rsp[NUM_BUILDS];
+    bit tag;
+    tdr_tag = !tdr_tag;
+    tag = tdr_tag;
+    scan_dr(write ? OP_WRITE : OP_READ, addr, data, rti, rsp);
+    expect_quiet(rsp, 1'b0, {what, ", capture before the request"});
+    tdr_tag = 1'(rand64());
+    scan_dr(chance(2) ? OP_NOP : OP_NOP3, 12'(rand64()), 32'(rand64()), 1, rsp);
+    expect_answer(rsp, tag, what);
+    cov_tdr_access++;
+  endtask
+
+  task automatic tdr_read(bit [11:0] addr, string what = "TDR read");
+    tdr_access(1'b0, addr, 32'(rand64()), $sformatf("%s 0x%03h", what, addr));
+  endtask
+
+  task automatic tdr_write(bit [11:0] addr, bit [31:0] data, string what = "TDR write");
+    tdr_access(1'b1, addr, data, $sformatf("%s 0x%03h", what, addr));
+  endtask
+
+  // Queue APB transfers back to back, with no idle cycle between them
+  function automatic int queue_burst(bit write, bit [11:0] addr[$], bit [31:0] data,
+                                     longint unsigned not_before = 0);
+    xfer_t x;
+    int first;
+    first = next_id;
+    foreach (addr[k]) begin
+      x.id = next_id++;
+      x.write = write;
+      x.addr = addr[k];
+      x.data = data;
+      x.gap = 0;
+      x.not_before = k == 0 ? not_before : 0;
+      x.hooks = '0;
+      results[x.id].done = 1'b0;
+      apb_queue.push_back(x);
+    end
+    return first;
+  endfunction
+
+  // A read that only the model checks
+  task automatic apb_read(bit [11:0] addr);
+    result_t r;
+    transfer(1'b0, addr, 32'd0, '0, r);
+  endtask
+
+  task automatic wait_apb_idle();
+    while (apb_queue.size() > 0 || apb_state != APB_IDLE) @(posedge clk);
+    #2;
+  endtask
+
+  // Register access through the TDR with the TCK side out of reset
+  task automatic test_tdr_access();
+    response_t rsp[NUM_BUILDS];
+    bit [11:0] readable[$];
+    $display("test: register access through the TDR");
+
+    // Release the TCK side with TCK running, aligned two units after an i_clk edge
+    @(posedge clk);
+    #2;
+    tap_owned = 1'b1;
+    trst_n = 1'b0;
+    tdr_select = 1'b1;
+    tck_idle(3);
+    trst_n = 1'b1;
+    tck_idle(5);
+
+    // The first capture after power-on reports the clock-side reset, once
+    scan_dr(OP_NOP, 12'h0, 32'h0, 1, rsp);
+    expect_quiet(rsp, 1'b1, "first capture");
+    scan_dr(OP_NOP3, 12'h0, 32'h0, 1, rsp);
+    expect_quiet(rsp, 1'b0, "second capture");
+
+    // Every register of the low page, and unmapped or misaligned words
+    for (int w = 0; w < 32; w++) readable.push_back(12'(4 * w));
+    readable.push_back(12'h080);
+    readable.push_back(12'h202);
+    readable.push_back(12'hffc);
+    foreach (readable[k]) tdr_read(readable[k]);
+
+    // Writes through the TDR, read back through both ports
+    tdr_write(A_CFG_SEED_LO, 32'h1357_9bdf);
+    tdr_write(A_CFG_SEED_HI, 32'h2468_ace0);
+    tdr_write(A_CFG_DOMAIN, 32'hffff_a50c);
+    tdr_write(A_STATIC_MASK0 + 12'h0c, 32'h8000_0001);
+    tdr_write(A_IRQ_ENABLE, 32'h0000_0008);
+    tdr_write(A_TEST_MODE, 32'h0000_0001);
+    read_expect(A_CFG_SEED_LO, 32'h1357_9bdf);
+    read_expect(A_CFG_SEED_HI, 32'h2468_ace0);
+    read_expect(A_CFG_DOMAIN, 32'h0000_a50c);
+    read_expect(A_TEST_MODE, 32'h1);
+    tdr_read(A_CFG_DOMAIN);
+    tdr_read(A_STATIC_MASK0 + 12'h0c);
+    tdr_read(A_IRQ_ENABLE);
+
+    // Refused writes: read-only, unmapped, staged while CHECKING, checkpoint while BUSY
+    tdr_write(A_STATUS, 32'hffff_ffff);
+    tdr_write(12'h0fc, 32'hffff_ffff);
+    tdr_write(12'h105, 32'hffff_ffff);
+    standin.checking = 1'b1;
+    wait_cycles(2);
+    tdr_write(A_CFG_CHAIN, 32'h0000_0033, "TDR write while CHECKING");
+    standin.checking = 1'b0;
+    wait_cycles(2);
+    read_expect(A_ERROR, 32'h04);
+    apb_read(A_CFG_CHAIN);
+    write_all(A_IRQ_STATUS, 32'h2);
+    standin.busy = 1'b1;
+    wait_cycles(2);
+    tdr_write(A_CHECKPOINT + 12'h18, 32'h0bad_0bad, "TDR checkpoint write while BUSY");
+    standin.busy = 1'b0;
+    wait_cycles(2);
+    read_expect(A_ERROR, 32'h0);
+
+    // Checkpoint words through the TDR
+    tdr_write(A_CHECKPOINT + 12'h18, 32'h600d_0018);
+    tdr_write(A_CHECKPOINT + 12'h1c, 32'h600d_001c);
+    read_expect(A_CHECKPOINT + 12'h18, 32'h600d_0018);
+    read_expect(A_CHECKPOINT + 12'h1c, 32'h600d_001c);
+    tdr_read(A_CHECKPOINT + 12'h1c);
+    tdr_read(A_CHECKPOINT + 12'h28);
+
+    // START through the TDR gives exactly one pulse
+    start_cycles.delete();
+    tdr_write(A_CTRL, 32'h1);
+    if (start_cycles.size() != 1 || start_cycles[0] <= take_cycle ||
+        start_cycles[0] > take_cycle + 64'(TDR_WINDOW) + 1)
+      fail($sformatf("TDR START gave %0d pulses", start_cycles.size()));
+
+    // W1C through the TDR
+    standin.sig_value = 64'h0123_4567_89ab_cdef;
+    standin.sig_index = 5'd17;
+    standin.sig_valid = 1'b1;
+    wait_cycles(1);
+    standin.sig_valid = 1'b0;
+    wait_cycles(3);
+    tdr_read(A_IRQ_STATUS);
+    tdr_write(A_IRQ_STATUS, 32'h8);
+    read_expect(A_IRQ_STATUS, 32'h0);
+    if (irq[0] !== 1'b0) fail("o_irq high after a TDR W1C");
+    write_all(A_IRQ_ENABLE, 32'h0);
+
+    // The shortest path always reports busy, and a poll then returns the answer
+    tdr_tag = 1'b1;
+    scan_dr(OP_READ, A_CFG_SEED_HI, 32'h0, 0, rsp);
+    expect_quiet(rsp, 1'b0, "shortest path, capture before the request");
+    tdr_tag = 1'b0;
+    scan_dr(OP_NOP, 12'h0, 32'h0, 1, rsp);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      if (rsp[b].done || !rsp[b].busy || rsp[b].error || rsp[b].tag || rsp[b].rdata != '0)
+        fail($sformatf("build %0d shortest path: capture not busy", b));
+    end
+    scan_dr(OP_NOP, 12'h0, 32'h0, 1, rsp);
+    expect_answer(rsp, 1'b1, "shortest path poll");
+  endtask
+
+  // Each port has its own holding registers
+  task automatic test_tdr_coherent();
+    $display("test: holding registers per port");
+    standin.sig_value = 64'h1111_aaaa_2222_bbbb;
+    standin.sig_index = 5'd6;
+    standin.sig_valid = 1'b1;
+    standin.misr = 64'h3333_cccc_4444_dddd;
+    standin.run_cycles = 64'h0000_0055_0000_0066;
+    wait_cycles(1);
+    standin.sig_valid = 1'b0;
+    wait_cycles(2);
+    tdr_read(A_SIG_LO);
+    tdr_read(A_MISR_LO);
+    tdr_read(A_CYCLES_LO);
+    apb_read(A_SIG_HI);
+    read_expect(A_MISR_LO, 32'h4444_dddd);
+    standin.sig_value = 64'h5555_eeee_6666_ffff;
+    standin.sig_index = 5'd7;
+    standin.sig_valid = 1'b1;
+    standin.misr = 64'h7777_0000_8888_1111;
+    standin.run_cycles = 64'h0000_0099_0000_0000;
+    wait_cycles(1);
+    standin.sig_valid = 1'b0;
+    wait_cycles(2);
+    tdr_read(A_SIG_HI);
+    tdr_read(A_MISR_HI);
+    tdr_read(A_CYCLES_HI);
+    read_expect(A_MISR_HI, 32'h3333_cccc);
+    read_expect(A_SIG_LO, 32'h6666_ffff);
+    tdr_read(A_SIG_HI);
+    read_expect(A_SIG_HI, 32'h5555_eeee);
+    write_all(A_IRQ_STATUS, 32'hf);
+  endtask
+
+  // APB and TDR accesses that meet on the register file
+  task automatic test_tdr_meet();
+    bit [11:0] burst[$];
+    bit [11:0] target;
+    bit [31:0] apb_value;
+    bit [31:0] tdr_value;
+    bit [31:0] final_value;
+    bit seen_apb_last;
+    bit seen_tdr_last;
+    longint unsigned start;
+    int id;
+    result_t r;
+    $display("test: APB and TDR accesses that meet");
+    for (int k = 0; k < 4; k++) begin
+      write_all(A_CHECKPOINT + 12'(8 * k), 32'hface_0000 | 32'(k));
+      write_all(A_CHECKPOINT + 12'(8 * k) + 12'h4, 32'hc0de_0000 | 32'(k));
+    end
+
+    // APB reads the table in every other cycle while the TDR reads a checkpoint word, writes one
+    // or writes a staged register. The TDR access must still be answered in time, and neither
+    // port may return the other's data.
+    for (int trial = 0; trial < 16; trial++) begin
+      target = A_CHECKPOINT + 12'(8 * (trial % 4) + 4 * (trial / 4 % 2));
+      burst.delete();
+      for (int n = 0; n < 520; n++) begin
+        burst.push_back(
+            trial % 2 == 1 ? target : A_CHECKPOINT + 12'(8 * (n % 4) + 4 * (n % 3 == 0)));
+      end
+      id = queue_burst(1'b0, burst, 32'h0);
+      wait_cycles(1 + trial);
+      case (trial % 4)
+        0, 1: tdr_read(target, "TDR read in a burst");
+        2: tdr_write(A_CFG_SEED_HI, 32'h5eed_0000 | 32'(trial), "TDR write in a burst");
+        default:
+        tdr_write(A_CHECKPOINT + 12'h20 + 12'(4 * (trial / 4 % 2)), 32'hbeef_0000 | 32'(trial),
+                  "TDR checkpoint write in a burst");
+      endcase
+      if (apb_queue.size() == 0) fail("APB burst ended before the TDR access");
+      else cov_tdr_meet++;
+      wait_apb_idle();
+    end
+
+    // Two writes to one checkpoint word land in the order of the ports. The APB write is swept
+    // over the cycles around the TDR request, which is taken at the 51st rising TCK edge of its
+    // scan (404 cycles in).
+    seen_apb_last = 1'b0;
+    seen_tdr_last = 1'b0;
+    for (int offset = -4; offset <= 10; offset++) begin
+      apb_value = 32'haaaa_0000 | 32'(offset + 16);
+      tdr_value = 32'h5555_0000 | 32'(offset + 16);
+      write_all(A_CHECKPOINT + 12'h30, 32'h0);
+      start = cycle;
+      burst.delete();
+      burst.push_back(A_CHECKPOINT + 12'h30);
+      id = queue_burst(1'b1, burst, apb_value, start + longint'(404 + offset - 1));
+      tdr_write(A_CHECKPOINT + 12'h30, tdr_value, "TDR write meeting APB");
+      wait_apb_idle();
+      transfer(1'b0, A_CHECKPOINT + 12'h30, 32'h0, '0, r);
+      final_value = r.rdata[0];
+      for (int b = 1; b < NUM_BUILDS; b++) begin
+        if (r.rdata[b] !== final_value) fail("builds disagree on the final write");
+      end
+
+      if (final_value != apb_value && final_value != tdr_value)
+        fail($sformatf("final checkpoint word 0x%08h is neither write", final_value));
+      if (results[id].access_cycle <= take_cycle && final_value != tdr_value)
+        fail($sformatf(
+             "APB write in cycle %0d before the TDR request in %0d was not overwritten",
+             results[id].access_cycle,
+             take_cycle
+             ));
+      if (results[id].access_cycle > take_cycle + 64'(TDR_WINDOW) && final_value != apb_value)
+        fail($sformatf(
+             "APB write in cycle %0d after the TDR window of %0d was overwritten",
+             results[id].access_cycle,
+             take_cycle
+             ));
+      if (final_value == apb_value) begin
+        seen_apb_last = 1'b1;
+      end else begin
+        if (seen_apb_last) fail("the order of the two writes is not monotonic in time");
+        seen_tdr_last = 1'b1;
+      end
+    end
+    if (!seen_apb_last || !seen_tdr_last) fail("the write sweep did not see both orders");
+  endtask
+
+  // Hand the TCK side back to reset for the random phase
+  task automatic tdr_release();
+    tap_owned = 1'b0;
+    wait_cycles(2);
+    $display("TDR: %0d accesses, %0d in APB bursts", cov_tdr_access, cov_tdr_meet);
+  endtask
 
   // Random traffic against the models
   task automatic test_random();
@@ -1340,6 +1771,10 @@ module tb_regs;
     test_coherent();
     test_copy();
     test_reset();
+    test_tdr_access();
+    test_tdr_coherent();
+    test_tdr_meet();
+    tdr_release();
     test_random();
 
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);

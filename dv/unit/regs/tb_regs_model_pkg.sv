@@ -118,6 +118,7 @@ package tb_regs_model_pkg;
     bit         apply_req;
     bit         test_mode;
     bit         irq;
+    bit         outputs_known;
     run_cfg_t   staged_run;
     pat_cfg_t   staged_pat;
     bit         active_known;
@@ -175,6 +176,24 @@ package tb_regs_model_pkg;
     pat_cfg_t active_pat;
     sched_t active_sched;
 
+    // TDR port. An access lands somewhere in the window after its request is taken, so the
+    // model commits it at the end of the window and treats what it may change as unknown until
+    // then. The tests keep everything the access reads still during the window.
+    bit [31:0] tdr_hold_sig;
+    bit [31:0] tdr_hold_misr;
+    bit [31:0] tdr_hold_cycles;
+    bit tdr_open;
+    int unsigned tdr_left;
+    bit tdr_write;
+    bit [11:0] tdr_addr;
+    bit [31:0] tdr_wdata;
+    bit tdr_overlap;
+    bit tdr_answered;
+    bit tdr_err;
+    bit tdr_known;
+    bit [31:0] tdr_rdata;
+    int unsigned quiet_left;
+
     // Checkpoint table, never reset
     bit [31:0] ckpt_low[32];
     bit [31:0] ckpt_high[32];
@@ -197,6 +216,9 @@ package tb_regs_model_pkg;
         ckpt_high_known[k] = 1'b0;
       end
       ckpt_a_valid = 1'b0;
+      tdr_open = 1'b0;
+      tdr_answered = 1'b0;
+      quiet_left = 0;
       reset_state();
     endfunction
 
@@ -228,6 +250,9 @@ package tb_regs_model_pkg;
       hold_sig = '0;
       hold_misr = '0;
       hold_cycles = '0;
+      tdr_hold_sig = '0;
+      tdr_hold_misr = '0;
+      tdr_hold_cycles = '0;
       start_req = 1'b0;
       abort_req = 1'b0;
       apply_req = 1'b0;
@@ -288,7 +313,7 @@ package tb_regs_model_pkg;
 
     // Outcome of an access in this cycle
     function void outcome(const ref cycle_in_t x, output bit err, output bit known,
-                          output bit [31:0] data);
+                          output bit [31:0] data, input bit tdr_port = 1'b0);
       reg_kind_e kind;
       int unsigned w;
       bit [4:0] entry;
@@ -311,13 +336,14 @@ package tb_regs_model_pkg;
         return;
       end
       if (err) return;
+      if (!tdr_port && tdr_may_change(x.paddr)) known = 1'b0;
       case (kind)
         KIND_CHECKPOINT: begin
           if (x.paddr[2]) begin
-            known = ckpt_high_known[entry];
+            known = known && ckpt_high_known[entry];
             data  = ckpt_high[entry];
           end else begin
-            known = ckpt_low_known[entry];
+            known = known && ckpt_low_known[entry];
             data  = ckpt_low[entry];
           end
         end
@@ -344,11 +370,11 @@ package tb_regs_model_pkg;
             A_IRQ_STATUS: data = 32'(irq_status | irq_events_now(x));
             A_IRQ_ENABLE: data = 32'(irq_enable);
             A_SIG_LO: data = sig[31:0];
-            A_SIG_HI: data = hold_sig;
+            A_SIG_HI: data = tdr_port ? tdr_hold_sig : hold_sig;
             A_MISR_LO: data = x.misr[31:0];
-            A_MISR_HI: data = hold_misr;
+            A_MISR_HI: data = tdr_port ? tdr_hold_misr : hold_misr;
             A_CYCLES_LO: data = x.run_cycles[31:0];
-            A_CYCLES_HI: data = hold_cycles;
+            A_CYCLES_HI: data = tdr_port ? tdr_hold_cycles : hold_cycles;
             A_PATTERN: data = 32'(x.pattern_index);
             A_RESULT:
             data = {
@@ -358,6 +384,28 @@ package tb_regs_model_pkg;
           endcase
         end
       endcase
+    endfunction
+
+    // Words whose APB read the open TDR write can change
+    function bit tdr_may_change(bit [11:0] addr);
+      reg_kind_e kind;
+      if (!tdr_open || !tdr_write) return 1'b0;
+      kind = kind_of(tdr_addr);
+      if (addr == tdr_addr) return 1'b1;
+      if (addr == A_ERROR || addr == A_IRQ_STATUS)
+        return kind == KIND_STAGED || tdr_addr == A_IRQ_STATUS;
+      return 1'b0;
+    endfunction
+
+    // Request taken at the TCK edge that leaves Update-DR
+    function void tdr_begin(bit write, bit [11:0] addr, bit [31:0] wdata, int unsigned window);
+      tdr_open = 1'b1;
+      tdr_left = window;
+      tdr_write = write;
+      tdr_addr = addr;
+      tdr_wdata = wdata;
+      tdr_overlap = 1'b0;
+      tdr_answered = 1'b0;
     endfunction
 
     function expect_t predict(const ref cycle_in_t x);
@@ -374,6 +422,7 @@ package tb_regs_model_pkg;
       e.apply_req = apply_req;
       e.test_mode = test_mode;
       e.irq = irq;
+      e.outputs_known = !(tdr_open && tdr_write) && quiet_left == 0;
       e.staged_run = run_of();
       e.staged_pat = pat_of();
       e.active_known = active_known;
@@ -397,6 +446,14 @@ package tb_regs_model_pkg;
       bit [3:0] events_now;
       bit [3:0] clear;
       bit locked_error;
+      cycle_in_t tdr_in;
+      bit tdr_err_now;
+      bit tdr_known_now;
+      bit [31:0] tdr_data_now;
+      reg_kind_e tdr_kind;
+      int unsigned tdr_word;
+      bit [4:0] tdr_entry;
+      bit tdr_now;
 
       access = access_now(x);
       kind = kind_of(x.paddr);
@@ -411,6 +468,9 @@ package tb_regs_model_pkg;
         ckpt_a_known = ckpt_low_known[x.ckpt_rd_addr] && ckpt_high_known[x.ckpt_rd_addr];
         ckpt_a = {ckpt_high[x.ckpt_rd_addr], ckpt_low[x.ckpt_rd_addr]};
       end
+      if (tdr_open && tdr_write && access && x.pwrite && x.paddr == tdr_addr) tdr_overlap = 1'b1;
+      if (quiet_left > 0) quiet_left--;
+
       if (access && x.pwrite && !err && kind == KIND_CHECKPOINT) begin
         if (x.paddr[2]) begin
           ckpt_high[entry] = x.pwdata;
@@ -425,6 +485,8 @@ package tb_regs_model_pkg;
       if (!x.rst_top_n) begin
         high_edges = 0;
         reset_state();
+        if (tdr_open) $error("TDR access open across an i_clk reset");
+        tdr_open = 1'b0;
         return;
       end
       if (high_edges < 3) high_edges++;
@@ -478,6 +540,65 @@ package tb_regs_model_pkg;
             A_SIG_LO: hold_sig = sig[63:32];
             A_MISR_LO: hold_misr = x.misr[63:32];
             A_CYCLES_LO: hold_cycles = x.run_cycles[63:32];
+            default: ;
+          endcase
+        end
+      end
+
+      // TDR access at the end of its window, after the APB access of this cycle
+      tdr_now = tdr_open && tdr_left == 0;
+      if (tdr_open && tdr_left > 0) tdr_left--;
+      if (tdr_now) begin
+        tdr_in = x;
+        tdr_in.pwrite = tdr_write;
+        tdr_in.paddr = tdr_addr;
+        tdr_in.pwdata = tdr_wdata;
+        tdr_kind = kind_of(tdr_addr);
+        tdr_word = int'(tdr_addr[6:2]);
+        tdr_entry = tdr_addr[7:3];
+        tdr_open = 1'b0;
+        outcome(tdr_in, tdr_err_now, tdr_known_now, tdr_data_now, 1'b1);
+        tdr_answered = 1'b1;
+        tdr_err = tdr_err_now;
+        tdr_known = tdr_write || tdr_known_now;
+        tdr_rdata = tdr_write ? 32'h0 : tdr_data_now;
+        quiet_left = 3;
+        if (tdr_overlap && tdr_kind != KIND_CHECKPOINT)
+          $error("APB and TDR writes to 0x%03h meet outside the checkpoint table", tdr_addr);
+        if (tdr_write && tdr_err_now && tdr_kind == KIND_STAGED) locked_error = 1'b1;
+        if (tdr_write && !tdr_err_now) begin
+          case (tdr_kind)
+            KIND_CHECKPOINT: begin
+              // Order against an APB write in the window is unknown
+              if (tdr_addr[2]) begin
+                ckpt_high[tdr_entry] = tdr_wdata;
+                ckpt_high_known[tdr_entry] = !tdr_overlap;
+              end else begin
+                ckpt_low[tdr_entry] = tdr_wdata;
+                ckpt_low_known[tdr_entry] = !tdr_overlap;
+              end
+            end
+            KIND_STAGED: word[tdr_word] = tdr_wdata & writable_bits(tdr_word);
+            KIND_PLAIN: begin
+              case (tdr_addr)
+                A_CTRL: begin
+                  abort_req = tdr_wdata[1];
+                  start_req = tdr_wdata[0] && !tdr_wdata[1];
+                  apply_req = tdr_wdata[2] && !tdr_wdata[1];
+                end
+                A_TEST_MODE: test_mode = tdr_wdata[0];
+                A_IRQ_STATUS: clear |= tdr_wdata[3:0];
+                A_IRQ_ENABLE: irq_enable = tdr_wdata[3:0];
+                default: ;
+              endcase
+            end
+            default: ;
+          endcase
+        end else if (!tdr_write && !tdr_err_now) begin
+          case (tdr_addr)
+            A_SIG_LO: tdr_hold_sig = sig[63:32];
+            A_MISR_LO: tdr_hold_misr = x.misr[63:32];
+            A_CYCLES_LO: tdr_hold_cycles = x.run_cycles[63:32];
             default: ;
           endcase
         end
