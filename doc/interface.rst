@@ -873,8 +873,9 @@ reset.
 At 40 MHz TCK and 320 MHz ``i_clk`` a request needs at least one TCK cycle in Run-Test/Idle
 between Update-DR and the next Capture-DR to report done. On the shortest path (Update-DR,
 Select-DR-Scan, Capture-DR) the capture always reports busy, and the tester polls with no-op
-words, which return the answer once it is there. The answer is back on the TCK side at most six
-``i_clk`` periods after the request is taken, including a checkpoint read delayed by APB.
+words, which return the answer once it is there. The ``i_clk`` side performs the access and raises
+the acknowledge at most six ``i_clk`` periods after the request is taken, including a checkpoint
+read delayed by APB. The acknowledge then crosses two TCK flops.
 
 ``o_tdo`` is bit 0 of the shift register and changes after the rising TCK edge. The TAP retimes
 it on the falling edge, as IEEE 1149.1 requires.
