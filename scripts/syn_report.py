@@ -26,7 +26,7 @@ PATH_POINT = re.compile(rf"^\s*({NUMBER})\s+({NUMBER}) ([\^v]) (\S+) \((\S+)\)$"
 PATH_OTHER = [
     re.compile(r"^\s+\((rising|falling) edge-triggered flip-flop clocked by \S+\)$"),
     re.compile(r"^\s+\((input|output) port clocked by \S+\)$"),
-    re.compile(r"^Path Group: \S+$"),
+    re.compile(r"^Path Group: .+$"),
     re.compile(r"^Path Type: max$"),
     re.compile(r"^\s*Delay\s+Time\s+Description$"),
     re.compile(r"^-+$"),
@@ -35,6 +35,7 @@ PATH_OTHER = [
     re.compile(rf"^\s*({NUMBER})\s+({NUMBER})\s+clock reconvergence pessimism$"),
     re.compile(rf"^\s*({NUMBER})\s+({NUMBER})( [\^v])?\s+(input|output) external delay$"),
     re.compile(rf"^\s*({NUMBER})\s+({NUMBER})\s+library (setup|hold) time$"),
+    re.compile(rf"^\s*({NUMBER})\s+({NUMBER})\s+max_delay$"),
     re.compile(rf"^\s*({NUMBER})(\s+{NUMBER})? [\^v] \S+ \(\S+\)$"),
     re.compile(rf"^\s*({NUMBER})\s+data (required|arrival) time$"),
 ]
@@ -84,7 +85,7 @@ def parse_endpoints(lines):
     endpoints = []
     group = None
     for number, line in enumerate(lines, 1):
-        match = re.match(r"^max_delay/setup group (\S+)$", line)
+        match = re.match(r"^max_delay/setup group (.+)$", line)
         if match:
             group = match.group(1)
             continue
@@ -250,7 +251,7 @@ def main():
     for group in sorted({endpoint["group"] for endpoint in endpoints}):
         group_worst = min(endpoint["slack"] for endpoint in endpoints
                           if endpoint["group"] == group)
-        print(f"  clock {group}: {group_worst:.1f} ps")
+        print(f"  path group {group}: {group_worst:.1f} ps")
     print(f"Worst setup slack (all corners): {slack['setup']:.1f} ps, "
           f"worst hold slack (all corners, ideal clocks): {slack['hold']:.1f} ps")
 

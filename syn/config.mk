@@ -41,3 +41,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Timing repair
+# Hold is repaired to 20 ps above zero after the clock tree and after global routing, because the
+# detailed routes and the final extraction differ from the estimates that the repair works on.
+export HOLD_SLACK_MARGIN = 20

@@ -6,10 +6,18 @@ current_design pl_lbist_top
 create_clock -name i_clk -period 3125 [get_ports i_clk]
 create_clock -name i_tck -period 25000 [get_ports i_tck]
 
-# TCK and i_clk come from unrelated sources. The test data register hands every request and
-# answer across through a held data bus and a two-flop synchronized handshake, so no path between
-# the two clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks i_clk] -group [get_clocks i_tck]
+# Clock domain crossings
+# TCK and i_clk come from unrelated sources, and the test data register is the only logic that
+# crosses between them. Each request or answer sits on a held bus beside a level that passes a
+# two-flop synchronizer, and the far side samples the bus only after it has seen the level. We cap
+# every crossing path, bus and level alike, at one i_clk period without clock latency, so a bus
+# bit never lags its level by more than a cycle of the two that the far side waits.
+set_max_delay -ignore_clock_latency -from [get_clocks i_tck] -to [get_clocks i_clk] 3125
+set_max_delay -ignore_clock_latency -from [get_clocks i_clk] -to [get_clocks i_tck] 3125
+
+# Hold across the two clocks has no meaning, because their edges have no fixed relation.
+set_false_path -hold -from [get_clocks i_tck] -to [get_clocks i_clk]
+set_false_path -hold -from [get_clocks i_clk] -to [get_clocks i_tck]
 
 # Port groups
 set clk_inputs [get_ports {i_rst_n i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
