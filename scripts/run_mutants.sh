@@ -52,6 +52,13 @@ if [ ${#rows[@]} -eq 0 ]; then
   echo "no mutants of units $* in $table"
   exit 1
 fi
+
+# Targets with the most rows start first, so that their rebuilds do not all land at the end
+mapfile -t rows < <(printf '%s\n' "${rows[@]}" |
+  awk -F'\t' '{ count[$4]++; line[NR] = $0; target[NR] = $4 }
+    END { for (i = 1; i <= NR; i++) printf "%d\t%d\t%s\n", count[target[i]], i, line[i] }' |
+  sort -t $'\t' -k1,1nr -k2,2n | cut -f3-)
+
 waivers=$("$python" scripts/mutants.py --table "$table" rows | awk -F'\t' '$5 != ""' | wc -l)
 if [ "$waivers" -gt 2 ]; then
   echo "$waivers waived mutants in $table, at most 2 are allowed"
