@@ -320,7 +320,8 @@ PSLVERR with no effect and read data 0. Addresses whose bits 1:0 are not zero ar
      - ``MISR_LO``, ``MISR_HI``
      - RO
      - 0
-     - Live MISR, read coherently in the same way
+     - Live MISR, read coherently in the same way. A read in cycle *a* includes every compacted
+       strobe up to cycle *a* - 3 and none after it.
    * - 0x070, 0x074
      - ``CYCLES_LO``, ``CYCLES_HI``
      - RO
@@ -861,12 +862,19 @@ not yet captured, busy if it is still in flight. Error, tag and read data read 0
 set, and the read data of a write is 0. No-op words (op 0 and 3) never start an access or set
 overrun.
 
-An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. The
-clock-side-reset flag is set by an ``i_clk`` reset, stays set while the clock side is in reset,
-and is cleared by the capture that reports it, as is overrun. The first capture after power-on
-reports it. An Update-DR while the clock side is in reset is dropped without overrun. After an
-``i_clk`` reset the clock side takes no request until the TCK side has seen the reset and the
-request line is idle, so a held request is never run twice. An access that finished just before
+An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. At 40 MHz
+TCK and 320 MHz ``i_clk`` the answer is always back before the next Update-DR can come, so overrun
+is only seen when ``i_clk`` is stopped or much slower. The
+clock side is down from an ``i_clk`` reset until it has seen, after the reset, the TCK side
+acknowledge the reset with the request line idle, so a held request is never run twice. The TCK
+side sees the clock side come back up at most eight TCK periods after ``i_rst_n`` rises (at 40 MHz
+TCK and 320 MHz ``i_clk``). The clock-side-reset flag is set while the TCK side sees the clock
+side down. A capture in that time reports the flag and leaves it set, and the first capture after
+it reports the flag and clears it, as any capture clears overrun. So a short ``i_clk`` reset may
+be reported by more than one capture. The first capture after power-on reports it, because the
+clock side stays down after its power-on reset until the TCK side, out of TRST, has acknowledged
+it. ``i_trst_n`` alone clears the flag. An Update-DR while the TCK side sees the clock side down is
+dropped without overrun. An access that finished just before
 an ``i_clk`` reset may still be reported done, and that capture or a later one also reports the
 reset.
 
@@ -879,3 +887,7 @@ read delayed by APB. The acknowledge then crosses two TCK flops.
 
 ``o_tdo`` is bit 0 of the shift register and changes after the rising TCK edge. The TAP retimes
 it on the falling edge, as IEEE 1149.1 requires.
+
+Note that a TAP reset by five TMS ones from Shift-DR or Pause-DR passes Update-DR, so the partly
+shifted word is taken as a request. Testers should leave a DR scan through Update-DR with a whole
+word, or shift a no-op word first.

@@ -16,14 +16,13 @@ class pl_tb_env;
   bit mask_en;
   int unsigned se_pipe_stages;
   int unsigned hu_pipe_stages;
-  int unsigned not_built = 0;
   bit demo_masked = 1'b0;
 
   virtual pl_tb_probe_if probe;
   pl_tb_apb_driver apb;
   pl_tb_chan_random chan_source;
   pl_tb_chan_driver chan;
-  pl_tb_tap_stub tap;
+  pl_tb_tap tap;
   pl_tb_monitor monitor;
   pl_tb_scoreboard scoreboard;
 
@@ -51,7 +50,7 @@ class pl_tb_env;
     apb = new(apb_vif, probe);
     chan_source = new($urandom);
     chan = new(chan_vif, probe, chan_source);
-    tap = new(tdr_vif);
+    tap = new(tdr_vif, probe);
     monitor = new(probe, chan_vif);
     scoreboard = new();
     foreach (checkpoint_written[k]) checkpoint_written[k] = 1'b0;
@@ -92,11 +91,8 @@ class pl_tb_env;
     pl_tb_pat_t pat = pl_tb_model_cfg::decode_pat(
         cfg.mode_word(), cfg.domain_word(), cfg.static_mask, mask_en
     );
-    if (ignore_build)
-      return pl_tb_model_cfg::check(
-          run, pat, 1'b1, decomp_en, mask_en, not_built & ~(NB_LOS | NB_ES), 1'b0
-      );
-    return pl_tb_model_cfg::check(run, pat, hold_latch_en, decomp_en, mask_en, not_built, 1'b0);
+    if (ignore_build) return pl_tb_model_cfg::check(run, pat, 1'b1, decomp_en, mask_en, 1'b0);
+    return pl_tb_model_cfg::check(run, pat, hold_latch_en, decomp_en, mask_en, 1'b0);
   endfunction
 
   task automatic next_cycle();
@@ -309,7 +305,6 @@ class pl_tb_env;
 
   function pl_tb_model new_model(pl_tb_cfg cfg);
     pl_tb_model model = new(hold_latch_en, decomp_en, mask_en, se_pipe_stages, hu_pipe_stages);
-    model.not_built = not_built;
     model.cfg_mode = cfg.mode_word();
     model.cfg_domain = cfg.domain_word();
     model.cfg_chain = 32'(cfg.chain_len);

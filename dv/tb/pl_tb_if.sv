@@ -41,6 +41,7 @@ interface pl_tb_probe_if (
     input logic clk
 );
   longint unsigned                    cycle;
+  logic                               clk_stop;
   logic                               rst_n;
   logic                               async_in;
 

@@ -14,7 +14,7 @@ package pl_tb_pkg;
   `include "pl_tb_cfg.svh"
   `include "pl_tb_apb_driver.svh"
   `include "pl_tb_chan_driver.svh"
-  `include "pl_tb_tap_stub.svh"
+  `include "pl_tb_tap.svh"
   `include "pl_tb_monitor.svh"
   `include "pl_tb_scoreboard.svh"
   `include "pl_tb_env.svh"

@@ -12,9 +12,8 @@ class pl_tb_tests;
 
   function bit mode_built(launch_mode_e mode);
     case (mode)
-      MODE_LOS: return (env.not_built & NB_LOS) == 0;
-      MODE_ES:  return env.hold_latch_en && (env.not_built & NB_ES) == 0;
-      default:  return 1'b1;
+      MODE_ES: return env.hold_latch_en;
+      default: return 1'b1;
     endcase
   endfunction
 
@@ -48,6 +47,7 @@ class pl_tb_tests;
       "loc_random": loc_random();
       "mode_random": mode_random();
       "rand_init": rand_init();
+      "accept_all": accept_all();
       "errors": errors();
       "busy_requests": busy_requests();
       "reset_traffic": reset_traffic();
@@ -62,15 +62,19 @@ class pl_tb_tests;
       default: begin
         bit corner_known;
         bit channel_known;
+        bit tdr_known;
         run_corner_test(name, corner_known);
         if (!corner_known) run_channel_test(name, channel_known);
-        if (!corner_known && !channel_known) pl_tb_report::error({"unknown test ", name});
+        if (!corner_known && !channel_known) run_tdr_test(name, tdr_known);
+        if (!corner_known && !channel_known && !tdr_known)
+          pl_tb_report::error({"unknown test ", name});
       end
     endcase
   endtask
 
   `include "pl_tb_tests_corner.svh"
   `include "pl_tb_tests_channel.svh"
+  `include "pl_tb_tests_tdr.svh"
 
   task automatic loc_smoke();
     pl_tb_cfg   cfg = env.new_cfg();
@@ -136,6 +140,134 @@ class pl_tb_tests;
     env.randomize_valid(cfg);
     checked_run(cfg, model);
   endtask
+
+  // One short run per launch mode and per option, accepted where the build has its unit and
+  // refused with the build-option code where it does not
+  task automatic accept_all();
+    launch_mode_e modes[3] = '{MODE_LOC, MODE_LOS, MODE_ES};
+    string features[3] = '{"top-up", "per-pattern masks", "channel scan-out"};
+    int unsigned accepted = 0;
+    int unsigned refused = 0;
+
+    // Launch modes
+    foreach (modes[i]) begin
+      pl_tb_cfg   cfg = env.new_cfg();
+      pl_tb_model model;
+      err_code_e  expected = ERR_NONE;
+      if (modes[i] == MODE_ES && !env.hold_latch_en) expected = ERR_NO_HOLD_LATCH;
+      cfg.allowed_modes = 3'b001 << modes[i];
+      cfg.max_patterns  = 2;
+      env.randomize_valid(cfg, 1'b1);
+      cfg.compare = expected == ERR_NONE;
+      accept_check_code(modes[i].name(), cfg, expected);
+      checked_run(cfg, model);
+      accept_check_outcome(modes[i].name(), model, expected, accepted, refused);
+    end
+
+    // Staggered capture over two or more domains
+    begin
+      pl_tb_cfg cfg = env.new_cfg();
+      pl_tb_model model;
+      bit found = 1'b0;
+      cfg.allowed_modes = built_modes();
+      cfg.max_patterns  = 2;
+      for (int tries = 0; tries < 200 && !found; tries++) begin
+        env.randomize_valid(cfg);
+        found = cfg.stagger && $countones(cfg.domain_en) >= 2;
+      end
+      if (!found) begin
+        pl_tb_report::error("no staggered configuration with two domains in 200 draws");
+      end else begin
+        cfg.compare = 1'b1;
+        accept_check_code("stagger", cfg, ERR_NONE);
+        checked_run(cfg, model);
+        accept_check_outcome("stagger", model, ERR_NONE, accepted, refused);
+      end
+    end
+
+    // Channel features, one at a time
+    foreach (features[i]) begin
+      pl_tb_cfg cfg = env.new_cfg();
+      pl_tb_chan_script script = new(env.chan_source);
+      pl_tb_model model;
+      longint unsigned start;
+      err_code_e expected = ERR_NONE;
+      if (!env.decomp_en) expected = ERR_NO_DECOMP;
+      else if (i == 1 && !env.mask_en) expected = ERR_NO_MASK;
+      cfg.allowed_modes = built_modes();
+      cfg.min_patterns  = 1;
+      cfg.max_patterns  = 2;
+      draw_channel_cfg(cfg, i == 0, i == 1, i == 2);
+      cfg.compare = expected == ERR_NONE;
+      accept_check_code(features[i], cfg, expected);
+      prepare(cfg);
+      start = env.probe.cycle + 120;
+      channel_run(cfg, script, start, model);
+      accept_check_outcome(features[i], model, expected, accepted, refused);
+      if (i == 2 && model.start_error == ERR_NONE) begin
+        int unsigned beats = chan_out_beats(start + 1, model.end_cycle + 8);
+        pl_tb_report::check(
+            beats == 2 * compacted_strobes(model), $sformatf(
+            "%0d channel scan-out beats, %0d compacted strobes", beats, compacted_strobes(model)));
+      end
+    end
+
+    // Static masks on model chains, ignored and read as 0 without a mask unit
+    begin
+      pl_tb_cfg cfg = env.new_cfg();
+      pl_tb_model model;
+      bit [NUM_CHAINS-1:0] written;
+      bit [31:0] word;
+      cfg.allowed_modes = built_modes();
+      cfg.max_patterns  = 2;
+      env.randomize_valid(cfg);
+      written = cfg.static_mask;
+      for (int c = 16; c < NUM_CHAINS; c += 5) written[c] = 1'b1;
+      cfg.static_mask = written;
+      cfg.compare = 1'b1;
+      accept_check_code("static masks", cfg, ERR_NONE);
+      checked_run(cfg, model);
+      accept_check_outcome("static masks", model, ERR_NONE, accepted, refused);
+      for (int w = 0; w < STATIC_MASK_WORDS; w++) begin
+        bit [31:0] want = env.mask_en ? written[32*w+:32] : 32'h0;
+        env.apb.read_ok(REG_STATIC_MASK0 + 12'(4 * w), word);
+        pl_tb_report::check(word == want, $sformatf(
+                            "STATIC_MASK%0d expected %h seen %h", w, want, word));
+      end
+    end
+
+    pl_tb_report::info($sformatf("%0d runs accepted, %0d refused by the build", accepted, refused));
+    pl_tb_report::check(accepted + refused == 8, $sformatf("%0d of 8 cases ran", accepted + refused
+                        ));
+    env.set_test_mode(1'b0);
+  endtask
+
+  // The build decides the code, and the model's check must agree before the run
+  function void accept_check_code(string what, pl_tb_cfg cfg, err_code_e expected);
+    err_code_e code = env.check_cfg(cfg);
+    pl_tb_report::check(
+        code == expected, $sformatf(
+        "%s: the model's check gives %h, the build calls for %h", what, code, expected));
+  endfunction
+
+  function void accept_check_outcome(string what, pl_tb_model model, err_code_e expected,
+                                     inout int unsigned accepted, inout int unsigned refused);
+    pl_tb_report::check(
+        model.start_error == expected, $sformatf(
+        "%s: START gave code %h, the build calls for %h", what, model.start_error, expected));
+    if (expected != ERR_NONE) begin
+      refused++;
+      return;
+    end
+    accepted++;
+    pl_tb_report::check(model.done_end && model.pass_end && !model.fail_end, $sformatf(
+                        "%s: done %0d pass %0d fail %0d after an accepted run",
+                        what,
+                        model.done_end,
+                        model.pass_end,
+                        model.fail_end
+                        ));
+  endfunction
 
   // Refused STARTs, one field wrong at a time
   task automatic errors();
@@ -240,16 +372,9 @@ class pl_tb_tests;
         default: ;
       endcase
 
-      // A feature the build list marks as missing is refused first
+      // A build option the case needs and the build lacks is refused first
       if (expected != ERR_START_NO_TM && expected != ERR_MODE_INVALID &&
           expected != ERR_NO_HOLD_LATCH && expected != ERR_NO_DECOMP && expected != ERR_NO_MASK) begin
-        int unsigned used = 0;
-        if (cfg.mode == MODE_LOS) used |= NB_LOS;
-        if (cfg.mode == MODE_ES) used |= NB_ES;
-        if (cfg.stagger) used |= NB_STAGGER;
-        if (mode_extra[TOPUP_BIT]) used |= NB_TOPUP;
-        if (mode_extra[PPM_BIT]) used |= NB_PPM;
-        if ((used & env.not_built) != 0) expected = ERR_NOT_BUILT;
         if (cfg.mode == MODE_ES && !env.hold_latch_en) expected = ERR_NO_HOLD_LATCH;
         if (mode_extra != 0 && !env.decomp_en) expected = ERR_NO_DECOMP;
         if (mode_extra[PPM_BIT] && !env.mask_en && env.decomp_en) expected = ERR_NO_MASK;
@@ -307,7 +432,7 @@ class pl_tb_tests;
       cfg.divider = 1;
       cfg.domain_en = env.mask_en ? 4'hf : 4'h7;
       foreach (cfg.spacing_m1[d]) cfg.spacing_m1[d] = 0;
-      cfg.stagger = (env.not_built & NB_STAGGER) == 0;
+      cfg.stagger = 1;
       cfg.se_settle = 2;
       cfg.hu_settle = 0;
       cfg.chain_len = 256;

@@ -25,7 +25,7 @@ task automatic run_channel_test(string test_name, output bit known);
 endtask
 
 function bit refused_by_build(err_code_e code);
-  return code inside {ERR_NO_HOLD_LATCH, ERR_NO_DECOMP, ERR_NO_MASK, ERR_NOT_BUILT};
+  return code inside {ERR_NO_HOLD_LATCH, ERR_NO_DECOMP, ERR_NO_MASK};
 endfunction
 
 // Draw until the checks accept the configuration or refuse it only because of the build
@@ -111,7 +111,7 @@ task automatic chan_topup();
     cfg.allowed_modes = 3'b001 << modes[i];
     cfg.min_patterns  = 2;
     cfg.max_patterns  = 3;
-    draw_channel_cfg(cfg, 1'b1, 1'($urandom), 1'($urandom));
+    draw_channel_cfg(cfg, 1'b1, 1'($urandom) & env.mask_en, 1'($urandom));
     prepare(cfg);
     start = env.probe.cycle + 120;
     channel_run(cfg, script, start, model);
@@ -470,7 +470,7 @@ task automatic chan_scanout();
     cfg.allowed_modes = built_modes();
     cfg.min_patterns  = 2;
     cfg.max_patterns  = 3;
-    draw_channel_cfg(cfg, 1'($urandom), 1'($urandom), 1'b1);
+    draw_channel_cfg(cfg, 1'($urandom), 1'($urandom) & env.mask_en, 1'b1);
     prepare(cfg);
     start = env.probe.cycle + 120;
     channel_run(cfg, script, start, model);
@@ -512,9 +512,6 @@ task automatic chan_refused();
     draw_channel_cfg(cfg, topup, ppm, scanout);
     if (!env.decomp_en) expected = ERR_NO_DECOMP;
     else if (ppm && !env.mask_en) expected = ERR_NO_MASK;
-    else if ((topup && (env.not_built & NB_TOPUP) != 0) || (ppm && (env.not_built & NB_PPM) != 0)
-               || (scanout && (env.not_built & NB_SCANOUT) != 0))
-      expected = ERR_NOT_BUILT;
     pl_tb_report::info($sformatf("%s alone, expecting code %h", features[i], expected));
     prepare(cfg);
     start = env.probe.cycle + 120;

@@ -96,10 +96,6 @@ function int unsigned cfg_overhead(pl_tb_cfg cfg);
   return pl_tb_model_cfg::overhead(pat);
 endfunction
 
-function bit stagger_built();
-  return (env.not_built & NB_STAGGER) == 0;
-endfunction
-
 // Checks on the monitor record
 
 function pl_tb_cycle_t seen_at(longint cycle);
@@ -304,10 +300,10 @@ endfunction
 // ABORT between the launch and the capture of the first and of the last slot
 task automatic corner_abort_window();
   launch_mode_e modes[3] = '{MODE_LOC, MODE_LOS, MODE_ES};
-  pl_tb_report::check(stagger_built(), "stagger is not built, so no staggered window exists");
   foreach (modes[i]) begin
     if (!mode_built(modes[i])) begin
-      pl_tb_report::info($sformatf("%s is not built, no abort window in it", modes[i].name()));
+      pl_tb_report::info($sformatf("%s is not in this build, no abort window in it", modes[i].name()
+                         ));
       continue;
     end
     for (int round = 0; round < 2; round++) begin
@@ -384,11 +380,11 @@ task automatic corner_abort_sweep();
 
   foreach (modes[i]) begin
     if (!mode_built(modes[i])) begin
-      pl_tb_report::info($sformatf("%s is not built, no sweep in it", modes[i].name()));
+      pl_tb_report::info($sformatf("%s is not in this build, no sweep in it", modes[i].name()));
       continue;
     end
     for (int divider = 1; divider <= 2; divider++) begin
-      pl_tb_cfg cfg = corner_draw(modes[i], divider, chain_len, 2, stagger_built() ? 1 : 0, 2);
+      pl_tb_cfg cfg = corner_draw(modes[i], divider, chain_len, 2, 1, 2);
       pl_tb_model model;
       longint first;
       longint last;
@@ -422,10 +418,6 @@ endtask
 // Launch-on-shift at divider 1, stagger off and on, equal and unequal spacings
 task automatic corner_los_d1();
   corner_los_case_t cases[$];
-  if (!mode_built(MODE_LOS)) begin
-    pl_tb_report::error("LOS is not built");
-    return;
-  end
 
   // Spacings 1, 3, 2 staggered give slots 10, 0, 6, and the 4, 4 pair gives overhead 12
   cases = '{
@@ -443,7 +435,6 @@ task automatic corner_los_d1();
     pl_tb_cfg   cfg = corner_base(MODE_LOS);
     pl_tb_model model;
     err_code_e  code;
-    if (cases[i].stagger && !stagger_built()) continue;
     if (!env.mask_en && cases[i].domain_en[3]) continue;
     set_domains(cfg, cases[i].domain_en, cases[i].p0, cases[i].p1, cases[i].p2, cases[i].p3,
                 cases[i].stagger);
@@ -468,13 +459,9 @@ endtask
 // A disabled domain between enabled ones takes no slot and still shifts
 task automatic corner_stagger_disabled();
   launch_mode_e modes[3] = '{MODE_LOC, MODE_LOS, MODE_ES};
-  if (!stagger_built()) begin
-    pl_tb_report::error("stagger is not built");
-    return;
-  end
   foreach (modes[i]) begin
     if (!mode_built(modes[i])) begin
-      pl_tb_report::info($sformatf("%s is not built", modes[i].name()));
+      pl_tb_report::info($sformatf("%s is not in this build", modes[i].name()));
       continue;
     end
     for (int round = 0; round < 2; round++) begin
@@ -532,7 +519,7 @@ task automatic corner_settle_bounds();
   foreach (modes[i]) begin
     err_code_e code = (modes[i] == MODE_LOS) ? ERR_SE_SETTLE : ERR_HU_SETTLE;
     if (!mode_built(modes[i])) begin
-      pl_tb_report::info($sformatf("%s is not built", modes[i].name()));
+      pl_tb_report::info($sformatf("%s is not in this build", modes[i].name()));
       continue;
     end
     for (int smallest = 1; smallest <= 4; smallest++) begin
@@ -602,7 +589,7 @@ task automatic corner_overhead();
   launch_mode_e modes[3] = '{MODE_LOC, MODE_LOS, MODE_ES};
   foreach (modes[i]) begin
     if (!mode_built(modes[i])) begin
-      pl_tb_report::info($sformatf("%s is not built", modes[i].name()));
+      pl_tb_report::info($sformatf("%s is not in this build", modes[i].name()));
       continue;
     end
     for (int unsigned target = 12; target <= 13; target++) begin
@@ -619,7 +606,7 @@ task automatic corner_overhead();
       for (int tries = 0; tries < 50000 && !found; tries++) begin
         cfg.domain_en = 4'($urandom_range(env.mask_en ? 15 : 7, 1));
         foreach (cfg.spacing_m1[d]) cfg.spacing_m1[d] = 2'($urandom_range(3, 0));
-        cfg.stagger = stagger_built() ? 1'($urandom_range(1, 0)) : 1'b0;
+        cfg.stagger = 1'($urandom_range(1, 0));
         cfg.divider = 4'($urandom_range(3, 1));
         cfg.se_settle = 3'($urandom_range(7, 0));
         cfg.hu_settle = 3'($urandom_range(7, 0));
@@ -663,7 +650,7 @@ task automatic corner_short_interval();
     int unsigned interval = (i == 0) ? 3 : 4;
     int unsigned last = (patterns + interval - 1) / interval - 1;
     if (!mode_built(modes[i])) begin
-      pl_tb_report::info($sformatf("%s is not built", modes[i].name()));
+      pl_tb_report::info($sformatf("%s is not in this build", modes[i].name()));
       continue;
     end
 
@@ -716,11 +703,11 @@ task automatic corner_reset_capture();
     longint unsigned access;
     int unsigned cycles = $urandom_range(3, 1);
     if (!mode_built(modes[i])) begin
-      pl_tb_report::info($sformatf("%s is not built", modes[i].name()));
+      pl_tb_report::info($sformatf("%s is not in this build", modes[i].name()));
       continue;
     end
 
-    cfg = corner_draw(modes[i], 0, 0, 3, stagger_built() ? 1 : 0, 2);
+    cfg = corner_draw(modes[i], 0, 0, 3, 1, 2);
     env.write_config(cfg);
     env.clear_irqs();
     enter_test_mode();
@@ -831,7 +818,7 @@ task automatic corner_tm_exit();
     bit slverr;
     err_code_e code;
     if (!mode_built(mode)) begin
-      pl_tb_report::info($sformatf("%s is not built", mode.name()));
+      pl_tb_report::info($sformatf("%s is not in this build", mode.name()));
       continue;
     end
 

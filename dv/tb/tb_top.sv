@@ -15,8 +15,9 @@ module tb_top
   localparam int unsigned CLK_HALF = CLK_PERIOD / 2;
   localparam int unsigned TCK_HALF = 12507;
 
+  // The TDR tests can stop i_clk low to hold a request in flight
   logic clk = 1'b0;
-  always #(CLK_HALF) clk = !clk;
+  always #(CLK_HALF) if (!probe.clk_stop || clk) clk = !clk;
 
   pl_tb_apb_if apb (.clk(clk));
   pl_tb_tdr_if tdr ();
@@ -26,6 +27,7 @@ module tb_top
   initial tdr.tck = 1'b0;
   always #(TCK_HALF) tdr.tck = !tdr.tck;
 
+  initial probe.clk_stop = 1'b0;
   initial probe.cycle = 0;
   always @(posedge clk) probe.cycle <= probe.cycle + 1;
 
@@ -168,14 +170,12 @@ module tb_top
 
   initial begin
     string test_name = "loc_smoke";
-    string not_built = "";
     int unsigned seed = 1;
     pl_tb_env env;
     pl_tb_tests tests;
 
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("NOT_BUILT=%s", not_built));
     void'($urandom(seed));
 
     // Idle inputs and reset from the first edge
@@ -196,48 +196,24 @@ module tb_top
 
     env = new(probe, apb, chan, tdr, HOLD_LATCH_EN, DECOMP_EN, MASK_EN, SE_PIPE_STAGES,
               HU_PIPE_STAGES);
-    env.not_built = parse_not_built(not_built);
     env.demo_masked = $test$plusargs("DEMO_MASKED") && MASK_EN;
     env.apb.idle_bus();
     env.tap.idle();
     fork
+      env.tap.run();
       env.tap.tap_reset();
       env.monitor.run();
       env.chan.run();
       env.watch_gates();
     join_none
 
-    $display("test %s seed %0d build %0d%0d%0d pipes %0d/%0d not built %s", test_name, seed,
-             HOLD_LATCH_EN, DECOMP_EN, MASK_EN, SE_PIPE_STAGES, HU_PIPE_STAGES, not_built);
+    $display("test %s seed %0d build %0d%0d%0d pipes %0d/%0d", test_name, seed, HOLD_LATCH_EN,
+             DECOMP_EN, MASK_EN, SE_PIPE_STAGES, HU_PIPE_STAGES);
     env.reset(4);
     tests = new(env, test_name);
     tests.run_test();
     env.scoreboard.summary();
     pl_tb_report::finish(test_name);
   end
-
-  function automatic int unsigned parse_not_built(string list);
-    int unsigned bits = 0;
-    string word = "";
-    list = {list, ","};
-    for (int i = 0; i < list.len(); i++) begin
-      if (list[i] != ",") begin
-        word = {word, string'(list[i])};
-        continue;
-      end
-      case (word.tolower())
-        "": ;
-        "los": bits |= NB_LOS;
-        "es": bits |= NB_ES;
-        "stagger": bits |= NB_STAGGER;
-        "topup": bits |= NB_TOPUP;
-        "ppm": bits |= NB_PPM;
-        "scanout": bits |= NB_SCANOUT;
-        default: $fatal(1, "unknown feature %s in +NOT_BUILT", word);
-      endcase
-      word = "";
-    end
-    return bits;
-  endfunction
 
 endmodule
