@@ -72,7 +72,7 @@ Findings
      - medium
      - No-op polls, an echoed tag, a sticky overrun flag for an Update-DR while pending, a sticky
        clock-side-reset flag, and an idle request line required after an ``i_clk`` reset.
-     - ``unit-tdr`` (shortest TAP path reports busy and a no-op poll returns the answer, START through the TDR runs once, a two-cycle ``i_clk`` reset right after a request). Passing.
+     - ``unit-tdr`` (shortest TAP path reports busy and a no-op poll returns the answer, START through the TDR runs once, a two-cycle ``i_clk`` reset right after a request). ``top-tdr_r7`` (the same three cases at the top level through the TAP model, against the reference model), ``top-tdr_overrun`` (an Update-DR while a request is held in flight sets overrun and is dropped), ``unit-regs`` (APB and TDR accesses meeting on one register). Passing.
    * - R8
      - ABORT in the last LOS strobe at D = 1. The launch and the early scan-enable change had been
        issued, and the run went idle with a launch and no capture.
@@ -86,14 +86,14 @@ Findings
      - medium
      - Coverage is measured by kyupy on the reference model's stimulus streams. Short RTL runs
        against the same model show that the RTL produces those streams.
-     - ``top-r9_loc``, ``top-r9_los`` and ``top-r9_es`` (ten patterns at L = 256 in each mode, every stimulus slice, pulse and signature against the model). Passing. The transition-fault measurement on the model's streams is not built yet.
+     - ``top-r9_loc``, ``top-r9_los`` and ``top-r9_es`` (ten patterns at L = 256 in each mode, every stimulus slice, pulse and signature against the model). ``make tfcov`` (kyupy on the demonstrator netlist with the generator's patterns, which it first checks bit for bit against the model's scan-in of ``top-r9_es`` and ``top-r9_loc``), and its sampled form in ``make test``. Passing.
    * - R10
      - A reset in test mode changes scan enable and hold update while the gate enables go high,
        so pulses can fall in the settle windows.
      - low
      - No change, because the gates must run in reset to keep the partition clocked and its state
        is void after an interrupted test. The specification states the exception.
-     - ``top-reset_traffic`` (resets under APB traffic and in runs). ``top-corner_reset_capture`` (reset between a launch and its capture in each mode, functional values in the first reset cycle, no runt pulse). Passing.
+     - ``top-reset_traffic`` (resets under APB traffic and in runs). ``top-corner_reset_capture`` (reset between a launch and its capture in each mode, functional values in the first reset cycle, no runt pulse). ``top-tdr_resets`` (each reset alone in mid-traffic on both ports and mid-run, a reset in a capture window, and an access on both ports in the first cycle after each reset ends). Passing.
    * - S1
      - Four domains of spacing 4 staggered into adjacent cycles. A path of 8 ns from domain 0 to
        domain 1 gets only one period between their launch edges, so a good die fails.

@@ -524,7 +524,9 @@ task automatic tdr_apply_abort();
   cfg = tdr_cfg(4, built_modes());
   tdr_checked_run(cfg, model, tdr_rti(), 1'b1, 1'b0, 1'b0);
 
-  cfg = tdr_cfg(3, built_modes());
+  // The ABORT needs a load more than 900 cycles after the START has been seen, so the run must
+  // outlast a TDR scan even at D = 1
+  cfg = tdr_cfg(8, built_modes());
   tdr_checked_run(cfg, model, tdr_rti(), 1'b0, 1'b1, 1'b0);
 endtask
 
@@ -728,9 +730,9 @@ task automatic tdr_r7();
       pl_tb_report::check(!answer.overrun && !answer.error && (i == 0 || !answer.busy), {
                           "capture after a two-cycle reset: ", pl_tb_tap::show(answer)});
       if (answer.clk_reset) begin
-        pl_tb_report::check(i <= 1 && (reported < 0 || reported == i - 1), $sformatf(
-                            "clock-side reset reported by capture %0d after capture %0d", i,
-                            reported));
+        pl_tb_report::check(
+            i <= 1 && (reported < 0 || reported == i - 1), $sformatf(
+            "clock-side reset reported by capture %0d after capture %0d", i, reported));
         reported = i;
       end
     end
