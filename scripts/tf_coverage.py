@@ -95,7 +95,7 @@ class FaultSimulator:
         os.environ.setdefault("NUMBA_CACHE_DIR", os.path.join(folder, "numba_cache"))
         import numba
         import kyupy.logic_sim as logic_sim
-        from kyupy import logic, verilog
+        from kyupy import logic
 
         # The kernel is compiled once into the cache beside the netlist, as for the oracle
         if hasattr(logic_sim.c_prop_2v_cpu, "py_func"):
@@ -103,7 +103,7 @@ class FaultSimulator:
         self.kernel = logic_sim.c_prop_2v_cpu
         self.logic = logic
 
-        circuit = demo_oracle.Netlist._load(path, verilog)
+        circuit = demo_oracle.Netlist._load(path)
         self.sim = logic_sim.LogicSim2V(circuit, sims=patterns)
         self.ops = self.sim.ops
         self.locs = self.sim.c_locs
