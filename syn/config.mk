@@ -35,10 +35,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and layout
-export CORE_UTILIZATION = 40
+# The first detailed-routing pass at 40% utilization and 0.60 placement density left about ten
+# thousand violations in the dense compactor, MISR and checkpoint-table logic. We spread the cells
+# further, because the block has slack to spare and the router converges far better with room
+# beside each pin.
+export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -6,18 +6,31 @@ current_design pl_lbist_top
 create_clock -name i_clk -period 3125 [get_ports i_clk]
 create_clock -name i_tck -period 25000 [get_ports i_tck]
 
+# Neighbour clocks
+# The flops outside every port (APB bridge, partition scan cells, tester channel retiming, TAP
+# controller) hang on the same clock trees as the block. The port delays are therefore given
+# against virtual twins of the two clocks that carry the neighbours' insertion delay as source
+# latency. We take 250 ps on i_clk and 100 ps on TCK, a little below what the block's own flops
+# see after the clock tree, so that hold is still repaired for the remaining skew. Without this
+# the minimum input delays start at an ideal edge and every input path gets about 270 ps of hold
+# buffers. A virtual clock keeps only source latency through the flow's clock tree step.
+create_clock -name v_clk -period 3125
+create_clock -name v_tck -period 25000
+set_clock_latency -source 250 [get_clocks v_clk]
+set_clock_latency -source 100 [get_clocks v_tck]
+
 # Clock domain crossings
 # TCK and i_clk come from unrelated sources, and the test data register is the only logic that
 # crosses between them. Each request or answer sits on a held bus beside a level that passes a
 # two-flop synchronizer, and the far side samples the bus only after it has seen the level. We cap
 # every crossing path, bus and level alike, at one i_clk period without clock latency, so a bus
 # bit never lags its level by more than a cycle of the two that the far side waits.
-set_max_delay -ignore_clock_latency -from [get_clocks i_tck] -to [get_clocks i_clk] 3125
-set_max_delay -ignore_clock_latency -from [get_clocks i_clk] -to [get_clocks i_tck] 3125
+set_max_delay -ignore_clock_latency -from [get_clocks {i_tck v_tck}] -to [get_clocks {i_clk v_clk}] 3125
+set_max_delay -ignore_clock_latency -from [get_clocks {i_clk v_clk}] -to [get_clocks {i_tck v_tck}] 3125
 
 # Hold across the two clocks has no meaning, because their edges have no fixed relation.
-set_false_path -hold -from [get_clocks i_tck] -to [get_clocks i_clk]
-set_false_path -hold -from [get_clocks i_clk] -to [get_clocks i_tck]
+set_false_path -hold -from [get_clocks {i_tck v_tck}] -to [get_clocks {i_clk v_clk}]
+set_false_path -hold -from [get_clocks {i_clk v_clk}] -to [get_clocks {i_tck v_tck}]
 
 # Port groups
 set clk_inputs [get_ports {i_rst_n i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
@@ -39,18 +52,18 @@ set_load 4 [all_outputs]
 # setup plus the route to the block edge. The minimum input delay is the clock-to-output of the
 # fastest ASAP7 flop at the fast corner (about 30 ps) with no wire. The minimum output delay is
 # minus the hold time of such a flop, rounded up to 10 ps.
-set_input_delay -max 625 -clock i_clk $clk_inputs
-set_input_delay -min 30 -clock i_clk $clk_inputs
-set_output_delay -max 625 -clock i_clk $clk_outputs
-set_output_delay -min -10 -clock i_clk $clk_outputs
+set_input_delay -max 625 -clock v_clk $clk_inputs
+set_input_delay -min 30 -clock v_clk $clk_inputs
+set_output_delay -max 625 -clock v_clk $clk_outputs
+set_output_delay -min -10 -clock v_clk $clk_outputs
 
 # i_tck ports
 # The TAP controller sits elsewhere on the chip, so we allow it the same 20% of the TCK period
 # (5000 ps). The minimum delays follow the same flop figures as on i_clk.
-set_input_delay -max 5000 -clock i_tck $tck_inputs
-set_input_delay -min 30 -clock i_tck $tck_inputs
-set_output_delay -max 5000 -clock i_tck $tck_outputs
-set_output_delay -min -10 -clock i_tck $tck_outputs
+set_input_delay -max 5000 -clock v_tck $tck_inputs
+set_input_delay -min 30 -clock v_tck $tck_inputs
+set_output_delay -max 5000 -clock v_tck $tck_outputs
+set_output_delay -min -10 -clock v_tck $tck_outputs
 
 # Reset
 # i_rst_n asserts the block reset at once through the reset synchronizer's output gate and is
