@@ -148,6 +148,32 @@ package pl_lbist_pkg;
     load_tag_t                             tag;
   } clk_cmd_t;
 
+  // Clock controller parts: test-mode and gate engine states, and a command with its event ages
+  localparam int unsigned CLK_AGE_W = 12;
+
+  typedef enum logic [2:0] {
+    TM_OFF,
+    TM_ENTER,
+    TM_ON,
+    TM_RUN,
+    TM_EXIT
+  } clk_tm_state_e;
+
+  typedef enum logic [2:0] {
+    G_IDLE,
+    G_PROLOGUE,
+    G_SHIFT,
+    G_CAPTURE,
+    G_TAIL,
+    G_WAIT
+  } clk_gate_state_e;
+
+  typedef struct packed {
+    clk_cmd_t             cmd;
+    logic [CLK_AGE_W-1:0] mark;
+    logic [CLK_AGE_W-1:0] last;
+  } clk_event_t;
+
   // Channel input beat kinds
   typedef enum logic [1:0] {
     BEAT_DATA = 2'd0,
