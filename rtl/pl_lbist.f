@@ -8,6 +8,9 @@ rtl/pl_lbist_tdr.sv
 rtl/pl_lbist_regs.sv
 rtl/pl_lbist_cfg_check.sv
 rtl/pl_lbist_seq.sv
+rtl/pl_lbist_clkctl_ctrl.sv
+rtl/pl_lbist_clkctl_gate.sv
+rtl/pl_lbist_clkctl_lead.sv
 rtl/pl_lbist_clkctl.sv
 rtl/pl_lbist_prpg.sv
 rtl/pl_lbist_mask.sv
