@@ -147,7 +147,6 @@ module pl_lbist_clkctl_gate
   logic next_is_window;
 
   // Commit point
-  logic hu_tag_out;
   logic committed;
   logic es_commit_r;
 
@@ -168,8 +167,7 @@ module pl_lbist_clkctl_gate
   logic window_last_r;
 
   // Commit point and stop
-  assign hu_tag_out = i_hu_tag_out;
-  assign committed = gate_window_r || gate_window_nxt || es_commit_r || hu_tag_out;
+  assign committed = gate_window_r || gate_window_nxt || es_commit_r || i_hu_tag_out;
   assign gate_stop = gate_stop_r || (i_abort_start && committed);
 
   // Command handshake
@@ -352,7 +350,7 @@ module pl_lbist_clkctl_gate
       gate_stop_r <= gate_stop && gate_state_nxt != G_IDLE;
       gate_epoch_r <= gate_epoch_r ^ window_last_r;
       gate_window_r <= gate_window_nxt;
-      es_commit_r <= (es_commit_r || hu_tag_out) && !window_last_r;
+      es_commit_r <= (es_commit_r || i_hu_tag_out) && !window_last_r;
       if (i_run_start && i_tm_state == TM_ON) begin
         gate_prologue_last_r <= i_first_pulse - AGE_W'(5);
         gate_stop_r <= 1'b0;

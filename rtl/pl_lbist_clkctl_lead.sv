@@ -57,9 +57,6 @@ module pl_lbist_clkctl_lead
     L_CAPTURE
   } lead_state_e;
 
-  // Gate engine state, under the name the gate engine gives it
-  clk_gate_state_e gate_state_r;
-
   // Engine state
   lead_state_e lead_state_r;
   lead_state_e lead_state_nxt;
@@ -96,7 +93,6 @@ module pl_lbist_clkctl_lead
   logic line_tag_r[LEAD+1];
   logic line_force[LEAD+1];
 
-  assign gate_state_r = i_gate_state;
   assign lead_stop = lead_stop_r || (i_abort_start && i_committed && lead_epoch_r == i_gate_epoch);
 
   // Engine step. The lead can be up to two events ahead of the gate engine and may start a SHIFT
@@ -109,7 +105,7 @@ module pl_lbist_clkctl_lead
     fall_age = '0;
     unique case (lead_ahead_r)
       AHEAD_W'(0): begin
-        lead_known = gate_state_r == G_SHIFT || gate_state_r == G_CAPTURE;
+        lead_known = i_gate_state == G_SHIFT || i_gate_state == G_CAPTURE;
         lead_cmd = i_current.cmd;
         lead_mark = i_current.mark;
         lead_last_age = i_current.last;
