@@ -86,7 +86,7 @@ lint:
 lint-build-%:
 	@build=$*; params="$(BUILD_PARAMS)"; \
 	  echo "lint verilator build $$build"; \
-	  $(VERILATOR) --lint-only -Wall -f $(BLOCK_F) --top-module pl_lbist_top $$params; \
+	  $(VERILATOR) --lint-only -Wall -f $(BLOCK_F) --top-module pl_lbist_top $$params || exit 1; \
 	  echo "lint slang build $$build"; \
 	  $(SLANG) -q -f $(BLOCK_F) --top pl_lbist_top $$(echo $$params | sed 's/-G/-G /g')
 
@@ -98,7 +98,7 @@ lint-cell-%:
 	    params="-GHOLD_LATCH_EN=$$latch"; \
 	  elif [ $$latch = 1 ]; then exit 0; fi; \
 	  echo "lint cells $$top $$params"; \
-	  $(VERILATOR) --lint-only -Wall -f $(CELLS_F) --top-module $$top $$params; \
+	  $(VERILATOR) --lint-only -Wall -f $(CELLS_F) --top-module $$top $$params || exit 1; \
 	  $(SLANG) -q -f $(CELLS_F) --top $$top $$(echo $$params | sed 's/-G/-G /g')
 
 lint-format:
@@ -111,6 +111,7 @@ elab:
 	  && echo "elab passed" || { echo "elab FAILED"; exit 1; }
 
 elab-build-%:
+	@mkdir -p $(BUILD)/elab
 	@echo "elab build $*"; build=$*; \
 	  HOLD_LATCH_EN=$${build:0:1} DECOMP_EN=$${build:1:1} MASK_EN=$${build:2:1} \
 	    $(YOSYS) -q -l $(BUILD)/elab/block_$*.log -c scripts/elab.tcl
