@@ -878,12 +878,39 @@ dropped without overrun. An access that finished just before
 an ``i_clk`` reset may still be reported done, and that capture or a later one also reports the
 reset.
 
-At 40 MHz TCK and 320 MHz ``i_clk`` a request needs at least one TCK cycle in Run-Test/Idle
-between Update-DR and the next Capture-DR to report done. On the shortest path (Update-DR,
-Select-DR-Scan, Capture-DR) the capture always reports busy, and the tester polls with no-op
-words, which return the answer once it is there. The ``i_clk`` side performs the access and raises
-the acknowledge at most six ``i_clk`` periods after the request is taken, including a checkpoint
-read delayed by APB. The acknowledge then crosses two TCK flops.
+Request timing
+  Let *u* be the rising TCK edge at which the request level rises, and *r* the first rising
+  ``i_clk`` edge after *u* (so cycle *r* follows the ``i_clk`` cycle in which *u* falls). Edge *u*
+  is the edge that leaves Update-DR, except for the back-to-back case below. The synchronizer
+  shows the level to the ``i_clk`` side from cycle *r* + 1, or from cycle *r* + 2 if it resolves
+  one edge late, and that is the only uncertainty. The access is served (the register is read or
+  written) in the next cycle, *r* + 2 or *r* + 3. A CHECKPOINT read is served one cycle later,
+  in *r* + 3 or *r* + 4, because the word is fetched from the table first. If APB has an access
+  phase in the cycle that would serve the request, the request is served in the cycle after it,
+  which never has one. Every request is therefore served in one of cycles *r* + 2 to *r* + 5.
+
+  A request served in cycle *s* acts exactly as an APB transfer whose access phase is cycle *s*.
+  A write takes effect at the end of cycle *s*, and a read returns the value in cycle *s*. So a
+  read of MISR_LO includes every compacted strobe up to cycle *s* - 3 and none after it, a read
+  of CYCLES_LO returns the run cycle counter of cycle *s*, and a read of STATUS returns its bits
+  in cycle *s*. MISR_HI and CYCLES_HI return the high word of cycle *s'*, where *s'* is the serve
+  cycle of the last TDR read of the matching ``_LO`` word.
+
+Answer timing
+  The acknowledge rises at the end of cycle *s* and crosses two TCK flops. At 40 MHz TCK and
+  320 MHz ``i_clk`` it is always up before edge *u* + 1, so the answer is taken at edge *u* + 3.
+  A Capture-DR that leaves at edge *u* + 3 or later reports done, which needs at least one TCK
+  cycle in Run-Test/Idle after Update-DR. On the shortest path (Update-DR, Select-DR-Scan,
+  Capture-DR) the capture leaves at edge *u* + 2 and reports busy, and the tester polls with
+  no-op words, which return the answer once it is there.
+
+Back-to-back requests
+  The request level does not rise while the TCK side still sees the acknowledge of the previous
+  request. If the previous answer was taken at edge *A*, the level rises at the later of the edge
+  that leaves Update-DR and edge *A* + 3 (at 40 MHz TCK and 320 MHz ``i_clk``). This delays a
+  request only when its Update-DR leaves at most five TCK edges after the previous request's
+  edge *u*, with at most one bit shifted, so a request whose word was shifted in whole is never
+  delayed.
 
 ``o_tdo`` is bit 0 of the shift register and changes after the rising TCK edge. The TAP retimes
 it on the falling edge, as IEEE 1149.1 requires.
