@@ -33,7 +33,7 @@ partition is the demonstrator.
 Units
 -----
 
-Registers (``pl_lbist_regs``)
+Registers (``pl_lbist_regs``, ``pl_lbist_regs_arb``, ``pl_lbist_regs_ckpt``)
   The APB4 slave, the register file, the staged and active configuration, the checkpoint table
   behind the RAM wrapper, the coherent 64-bit reads and the interrupt. It turns CTRL writes into
   one-cycle request pulses for the sequencer and holds the TEST_MODE bit.

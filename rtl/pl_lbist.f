@@ -5,6 +5,8 @@ rtl/wrap/pl_lbist_sync2.sv
 rtl/wrap/pl_lbist_rst_sync.sv
 rtl/wrap/pl_lbist_ram.sv
 rtl/pl_lbist_tdr.sv
+rtl/pl_lbist_regs_arb.sv
+rtl/pl_lbist_regs_ckpt.sv
 rtl/pl_lbist_regs.sv
 rtl/pl_lbist_cfg_check.sv
 rtl/pl_lbist_seq.sv

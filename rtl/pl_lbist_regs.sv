@@ -1,9 +1,8 @@
 // Register block of Passau-LBIST. The APB4 slave has no wait states. We decode the address in the
 // setup phase into a registered one-hot select, so the access phase reads and writes straight from
-// flops. The test data register is a second requester: its access goes in the next cycle without
-// an APB access phase, through the same checks. The staged configuration is copied into the active
-// one when the sequencer says so, and the checkpoint table sits in two 32-bit RAMs (low and high
-// words) so each word is written alone.
+// flops. The test data register is a second requester: its access goes in a cycle without an APB
+// access phase (pl_lbist_regs_arb), through the same checks. The staged configuration is copied
+// into the active one when the sequencer says so, and the checkpoint table has its own module.
 module pl_lbist_regs
   import pl_lbist_pkg::*;
   import pl_lbist_regmap_pkg::*;
@@ -209,14 +208,9 @@ module pl_lbist_regs
   logic [    DATA_W-1:0] tdr_wdata;
   logic [ NUM_SLOTS-1:0] tdr_slot;
   logic                  tdr_ckpt_sel;
-  logic                  tdr_ckpt_read;
   logic                  tdr_go;
   logic                  tdr_fetch;
-  logic                  tdr_fetched_r;
   logic                  tdr_fwd_nxt;
-  logic                  tdr_fwd_r;
-  logic [    HALF_W-1:0] tdr_fwd_data_r;
-  logic [    HALF_W-1:0] tdr_ckpt_word;
 
   // Access phase of either port
   logic                  access;
@@ -271,21 +265,9 @@ module pl_lbist_regs
   logic [HALF_W-1:0] tdr_hold_cycles_nxt, tdr_hold_cycles_r;
 
   // Checkpoint table
-  logic                  ckpt_wr_low;
-  logic                  ckpt_wr_high;
-  logic                  ckpt_apb_read;
-  logic                  ckpt_rd_low;
-  logic                  ckpt_rd_high;
-  logic [CKPT_IDX_W-1:0] ckpt_rd_entry;
-  logic                  apb_fwd_nxt;
-  logic                  apb_fwd_r;
-  logic [    HALF_W-1:0] apb_fwd_data_r;
-  logic [    HALF_W-1:0] ckpt_word_b;
-  logic [    HALF_W-1:0] ckpt_low_a;
-  logic [    HALF_W-1:0] ckpt_high_a;
-  logic [    HALF_W-1:0] ckpt_low_b;
-  logic [    HALF_W-1:0] ckpt_high_b;
-  logic [    HALF_W-1:0] ckpt_word;
+  logic              ckpt_apb_read;
+  logic              apb_fwd_nxt;
+  logic [HALF_W-1:0] ckpt_word;
 
   // Setup-phase decode
   // A transfer that waited through reset is still in its access phase when o_pready rises, so the
@@ -328,26 +310,24 @@ module pl_lbist_regs
       .i_rsp_error  (slave_error)
   );
 
-  // TDR request decode
-  always_comb begin
-    tdr_slot = '0;
-    if ((tdr_addr[ADDR_W-1:SLOT_W+2] == '0) && (tdr_addr[1:0] == 2'b00)) begin
-      tdr_slot = (NUM_SLOTS'(1) << tdr_addr[SLOT_W+1:2]) & SLOT_MAPPED;
-    end
-    tdr_ckpt_sel = (tdr_addr[ADDR_W-1:8] == REG_CHECKPOINT0[ADDR_W-1:8]) &&
-        (tdr_addr[1:0] == 2'b00);
-    tdr_ckpt_read = tdr_valid && !tdr_write && tdr_ckpt_sel;
-  end
-
-  // TDR slot and checkpoint fetch
-  // A TDR checkpoint read takes read port B in a cycle in which the APB setup phase does not, and
-  // completes in the next cycle without an APB access phase. An APB write to the same word in the
-  // fetch cycle is forwarded, because the RAM returns the old data on that collision.
-  always_comb begin
-    ckpt_apb_read = apb_setup && ckpt_page;
-    tdr_go = tdr_valid && !access_r && (!tdr_ckpt_read || tdr_fetched_r);
-    tdr_fetch = tdr_ckpt_read && !tdr_go && !ckpt_apb_read;
-  end
+  // TDR arbitration
+  pl_lbist_regs_arb #(
+      .NUM_SLOTS  (NUM_SLOTS),
+      .SLOT_W     (SLOT_W),
+      .SLOT_MAPPED(SLOT_MAPPED)
+  ) u_arb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_apb_access   (access_r),
+      .i_apb_ckpt_read(ckpt_apb_read),
+      .i_tdr_valid    (tdr_valid),
+      .i_tdr_write    (tdr_write),
+      .i_tdr_addr     (tdr_addr),
+      .o_tdr_go       (tdr_go),
+      .o_tdr_fetch    (tdr_fetch),
+      .o_tdr_slot     (tdr_slot),
+      .o_tdr_ckpt_sel (tdr_ckpt_sel)
+  );
 
   // Access of either port
   always_comb begin
@@ -383,57 +363,40 @@ module pl_lbist_regs
   assign write_data = access_r ? i_pwdata : tdr_wdata;
 
   // Checkpoint table
-  assign ckpt_wr_low = write_ok && access_ckpt && !access_ckpt_high;
-  assign ckpt_wr_high = write_ok && access_ckpt && access_ckpt_high;
-  assign ckpt_rd_entry = ckpt_apb_read ? ckpt_entry_nxt : tdr_addr[CKPT_IDX_W+2:3];
-  assign ckpt_rd_low = ckpt_apb_read ? !i_paddr[2] : tdr_fetch && !tdr_addr[2];
-  assign ckpt_rd_high = ckpt_apb_read ? i_paddr[2] : tdr_fetch && tdr_addr[2];
+  // Port B read of the APB setup phase
+  always_comb begin
+    ckpt_apb_read = apb_setup && ckpt_page;
+  end
 
   // A TDR write in the APB setup cycle lands before the APB access phase, so the APB read of that
-  // word takes the write data instead of the old RAM output.
+  // word takes the write data instead of the old RAM output. An APB write in a TDR fetch cycle is
+  // forwarded in the same way.
   assign apb_fwd_nxt = ckpt_apb_read && write_ok && access_ckpt &&
       (access_ckpt_entry == ckpt_entry_nxt) && (access_ckpt_high == i_paddr[2]);
   assign tdr_fwd_nxt = tdr_fetch && write_ok && access_ckpt &&
       (access_ckpt_entry == tdr_addr[CKPT_IDX_W+2:3]) && (access_ckpt_high == tdr_addr[2]);
 
-  pl_lbist_ram #(
-      .WIDTH (HALF_W),
-      .DEPTH (CHECKPOINT_DEPTH),
-      .ADDR_W(CKPT_IDX_W)
-  ) u_ckpt_low (
-      .i_clk      (i_clk),
-      .i_wr_en    (ckpt_wr_low),
-      .i_wr_addr  (access_ckpt_entry),
-      .i_wr_data  (write_data),
-      .i_rd_en_a  (i_ckpt_rd_en),
-      .i_rd_addr_a(i_ckpt_rd_addr),
-      .o_rd_data_a(ckpt_low_a),
-      .i_rd_en_b  (ckpt_rd_low),
-      .i_rd_addr_b(ckpt_rd_entry),
-      .o_rd_data_b(ckpt_low_b)
+  pl_lbist_regs_ckpt u_ckpt (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_apb_access  (access_r),
+      .i_access_high (access_ckpt_high),
+      .i_access_entry(access_ckpt_entry),
+      .i_wr_en       (write_ok && access_ckpt),
+      .i_wr_data     (write_data),
+      .i_apb_read    (ckpt_apb_read),
+      .i_apb_entry   (ckpt_entry_nxt),
+      .i_apb_high    (i_paddr[2]),
+      .i_tdr_fetch   (tdr_fetch),
+      .i_tdr_entry   (tdr_addr[CKPT_IDX_W+2:3]),
+      .i_tdr_high    (tdr_addr[2]),
+      .i_apb_fwd     (apb_fwd_nxt),
+      .i_tdr_fwd     (tdr_fwd_nxt),
+      .o_word        (ckpt_word),
+      .i_rd_en       (i_ckpt_rd_en),
+      .i_rd_addr     (i_ckpt_rd_addr),
+      .o_rd_data     (o_ckpt_rd_data)
   );
-
-  pl_lbist_ram #(
-      .WIDTH (HALF_W),
-      .DEPTH (CHECKPOINT_DEPTH),
-      .ADDR_W(CKPT_IDX_W)
-  ) u_ckpt_high (
-      .i_clk      (i_clk),
-      .i_wr_en    (ckpt_wr_high),
-      .i_wr_addr  (access_ckpt_entry),
-      .i_wr_data  (write_data),
-      .i_rd_en_a  (i_ckpt_rd_en),
-      .i_rd_addr_a(i_ckpt_rd_addr),
-      .o_rd_data_a(ckpt_high_a),
-      .i_rd_en_b  (ckpt_rd_high),
-      .i_rd_addr_b(ckpt_rd_entry),
-      .o_rd_data_b(ckpt_high_b)
-  );
-
-  assign o_ckpt_rd_data = {ckpt_high_a, ckpt_low_a};
-  assign ckpt_word_b = access_ckpt_high ? ckpt_high_b : ckpt_low_b;
-  assign tdr_ckpt_word = tdr_fwd_r ? tdr_fwd_data_r : ckpt_word_b;
-  assign ckpt_word = access_r ? (apb_fwd_r ? apb_fwd_data_r : ckpt_word_b) : tdr_ckpt_word;
 
   // Interrupt status
   // DONE and ABORTED count from the cycle in which their status bit rises, so that IRQ_STATUS
@@ -660,11 +623,6 @@ module pl_lbist_regs
       tdr_hold_sig_r <= '0;
       tdr_hold_misr_r <= '0;
       tdr_hold_cycles_r <= '0;
-      tdr_fetched_r <= 1'b0;
-      tdr_fwd_r <= 1'b0;
-      tdr_fwd_data_r <= '0;
-      apb_fwd_r <= 1'b0;
-      apb_fwd_data_r <= '0;
     end else begin
       pready_r <= 1'b1;
       access_r <= access_nxt;
@@ -696,11 +654,6 @@ module pl_lbist_regs
       tdr_hold_sig_r <= tdr_hold_sig_nxt;
       tdr_hold_misr_r <= tdr_hold_misr_nxt;
       tdr_hold_cycles_r <= tdr_hold_cycles_nxt;
-      tdr_fetched_r <= tdr_fetch;
-      tdr_fwd_r <= tdr_fwd_nxt;
-      tdr_fwd_data_r <= write_data;
-      apb_fwd_r <= apb_fwd_nxt;
-      apb_fwd_data_r <= write_data;
     end
   end
 
@@ -777,7 +730,7 @@ module pl_lbist_regs
 
   a_ckpt_write_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ckpt_wr_low || ckpt_wr_high) |-> !(i_busy || i_checking));
+      write_ok && access_ckpt |-> !(i_busy || i_checking));
 
   // Holding registers take the high word seen by the low-word read
   a_hold_sig :
@@ -803,19 +756,6 @@ module pl_lbist_regs
       !tdr_read_slot[SLOT_SIG_LO] && !tdr_read_slot[SLOT_MISR_LO] &&
       !tdr_read_slot[SLOT_CYCLES_LO] |=>
       $stable(tdr_hold_sig_r) && $stable(tdr_hold_misr_r) && $stable(tdr_hold_cycles_r));
-
-  // TDR arbitration
-  a_tdr_after_apb :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tdr_go |-> !access_r);
-
-  a_tdr_not_starved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tdr_valid |-> ##[0:2] tdr_go);
-
-  a_tdr_fetch_port_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tdr_fetch |-> !ckpt_apb_read);
 
   // ERROR holds a code exactly while IRQ_STATUS.ERROR is set
   a_error_code_valid :

@@ -444,8 +444,8 @@ module tb_tdr;
     // Arrival of a TDR request at the register file and its slot
     if (u_dut.tdr_valid && !tdr_valid_before) tdr_arrival_cycle = cycle;
     tdr_valid_before = u_dut.tdr_valid;
-    if (tdr_access && u_dut.tdr_fwd_r) cov_tdr_forward++;
-    if (apb_access && u_dut.apb_fwd_r) cov_apb_forward++;
+    if (tdr_access && u_dut.u_ckpt.tdr_fwd_r) cov_tdr_forward++;
+    if (apb_access && u_dut.u_ckpt.apb_fwd_r) cov_apb_forward++;
     if (tdr_access) begin
       if (cycle - tdr_arrival_cycle > 2)
         fail($sformatf("TDR access %0d cycles after its arrival", cycle - tdr_arrival_cycle));
