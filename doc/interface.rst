@@ -784,8 +784,8 @@ Requests that meet
      - a configuration check result is kept before START_BUSY, START_NO_TM and APPLY_PENDING,
        and those before CFG_LOCKED
    * - APB and TDR access in one cycle
-     - APB first, the TDR access in the next cycle in which APB does not access the register file;
-       two writes to one register land in that order
+     - APB first, the TDR access in the next cycle without an APB access phase, whatever its
+       address; two writes to one register land in that order
    * - SIG_LO read and interval close in one cycle
      - the read returns the old signature and copies the old high word
 
@@ -862,9 +862,14 @@ not yet captured, busy if it is still in flight. Error, tag and read data read 0
 set, and the read data of a write is 0. No-op words (op 0 and 3) never start an access or set
 overrun.
 
-An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. At 40 MHz
-TCK and 320 MHz ``i_clk`` the answer is always back before the next Update-DR can come, so overrun
-is only seen when ``i_clk`` is stopped or much slower. The
+An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. A request
+is in flight from the Update-DR that takes it to the edge that takes its answer, including the
+time it waits to raise its level (see Back-to-back requests), and an Update-DR at the very edge
+that takes the answer is dropped too. At 40 MHz TCK and 320 MHz ``i_clk`` the answer is back
+before the next Update-DR of any scan that shifts at least two bits, so overrun is seen only when
+``i_clk`` is stopped or much slower, or when scans of at most one bit follow each other. Such
+scans fall one more TCK edge behind with each request (Back-to-back requests), so a chain of them
+is soon dropped with overrun. The
 clock side is down from an ``i_clk`` reset until it has seen, after the reset, the TCK side
 acknowledge the reset with the request line idle, so a held request is never run twice. The TCK
 side sees the clock side come back up at most eight TCK periods after ``i_rst_n`` rises (at 40 MHz
@@ -894,7 +899,9 @@ Request timing
   read of MISR_LO includes every compacted strobe up to cycle *s* - 3 and none after it, a read
   of CYCLES_LO returns the run cycle counter of cycle *s*, and a read of STATUS returns its bits
   in cycle *s*. MISR_HI and CYCLES_HI return the high word of cycle *s'*, where *s'* is the serve
-  cycle of the last TDR read of the matching ``_LO`` word.
+  cycle of the last TDR read of the matching ``_LO`` word since the last ``i_clk`` reset, and 0
+  if there was none. A CHECKPOINT read fetches its word in cycle *s* - 1, and an APB write to the
+  same entry in that cycle is forwarded, so the read still returns the word of cycle *s*.
 
 Answer timing
   The acknowledge rises at the end of cycle *s* and crosses two TCK flops. At 40 MHz TCK and
