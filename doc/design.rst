@@ -175,9 +175,31 @@ Pattern source data path
   generator, so the generator always runs one step ahead of the scan-in register, which is what
   lets a new slice appear every cycle at *D* = 1. After the last strobe of a load the step waits
   for ``i_window_last`` when a capture event follows (pattern and V2 loads), or comes one cycle
-  later after a V1 load. That step XORs in the next load's channel seed, taking the last seed
-  beat straight from ``i_chan_in``. The injectors take the beat of strobe *j* - 1 at the step
-  after strobe *j*. Mask beats reach the mask unit one cycle after their sample.
+  later after a V1 load. That step XORs in the next load's channel seed.
+
+Channel input register
+  ``i_chan_in`` goes straight into the channel input register (``chan_in_r``), which takes the
+  pins in every cycle, resets to 0 and is tied to 0 without ``DECOMP_EN``. Nothing else in the
+  block reads the pins, so a tester pin only ever drives one flop. Every beat is used from the
+  register in the cycle after its sample, which fixes the beat plan:
+
+  * Seed beats are sampled with their strobe. The last seed beat of a load can come with the
+    last strobe, and the step right after it needs the whole seed, so the seed beat is taken
+    from the register in that cycle instead of from the seed buffer. The prologue seed works
+    the same way, with beat 7 sampled in run cycle 11 and used by the fill in run cycle 12.
+  * Mask beats are sampled with their strobe and reach the mask unit two cycles later.
+  * Data beats are sampled in the cycle after their strobe, because they share the shift cycle
+    with the mask and seed beats. The clock controller settles a strobe in the cycle before
+    it, from the abort and the command handshake, so marking a data beat one cycle before its
+    strobe would put that logic on a port. The beat of strobe *j* is injected at the step of
+    strobe *j* + 1, which at *D* = 2 is the cycle in which the beat reaches the register, so
+    that step takes it from the register directly. At the last strobe of a load the beat of
+    the previous strobe is held for the step after the load.
+
+  The generator thus takes every beat at the step that the stimulus rules of the interface
+  specification give, and the register costs no cycle of the run. The marker on
+  ``o_chan_in_strobe`` is a flop for data beats, the sequencer's ``o_prologue_beat`` for the
+  prologue, and a decode of the strobe, its index and its tag for mask and seed beats.
 
 Mask unit
   On ``i_cap_start`` the mask in force takes the active static mask, ORed with the per-pattern

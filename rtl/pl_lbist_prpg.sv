@@ -1,8 +1,10 @@
-// Pattern source: the 64-bit ring generator, the phase shifter to the chain scan-ins and the
-// channel beat plan. The generator runs one step ahead of the scan-in register, so each strobe
-// inside a load loads the next slice and steps the generator, even at D = 1. After the last strobe
-// of a load the step waits for the end of the capture window (or one cycle after a V1 load), which
-// holds the last slice for the staggered LOS shifts and lets the last seed beat arrive first.
+// Pattern source: the 64-bit ring generator, the phase shifter to the chain scan-ins, the channel
+// input register and the channel beat plan. The generator runs one step ahead of the scan-in
+// register, so each strobe inside a load loads the next slice and steps the generator, even at
+// D = 1. After the last strobe of a load the step waits for the end of the capture window (or one
+// cycle after a V1 load), which holds the last slice for the staggered LOS shifts. Every beat is
+// used from the channel input register in the cycle after its sample, so mask and seed beats are
+// sampled with their strobe and data beats one cycle after it.
 module pl_lbist_prpg
   import pl_lbist_pkg::*;
   import pl_lbist_tables_pkg::*;
@@ -70,9 +72,13 @@ module pl_lbist_prpg
   logic       [  NUM_CHAINS-1:0]                   si_r;
   logic       [  NUM_CHAINS-1:0]                   si_nxt;
   logic       [NUM_CHANNELS-1:0]                   data_beat_r;
+  logic       [NUM_CHANNELS-1:0]                   data_beat;
 
   // Channel beats
-  logic                                            data_beat_now;
+  logic       [NUM_CHANNELS-1:0]                   chan_in_r;
+  logic                                            data_sample_r;
+  logic                                            data_use_r;
+  logic                                            prologue_use_r;
   logic                                            out_of_reset_r;
   logic                                            side_beat_r;
   beat_kind_e                                      side_kind_r;
@@ -94,7 +100,17 @@ module pl_lbist_prpg
   assign boundary_step = boundary_r && (!boundary_wait_r || i_window_last);
   assign step = (i_strobe && !i_strobe_last) || i_gen_fill || boundary_step;
 
-  // Seed beats of the next load, and the prologue seed
+  // Channel input register, tied to 0 without channels
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_in_r <= '0;
+    end else begin
+      chan_in_r <= DECOMP_EN ? i_chan_in : '0;
+    end
+  end
+
+  // Seed beats of the next load, and the prologue seed. A beat is marked at its sample and used
+  // from the channel input register one cycle later.
   assign seed_first = i_strobe_tag.seed_late ? CHAIN_LEN_W'(SEED_LATE_FIRST) : '0;
   assign seed_offset = i_strobe_index - seed_first;
   assign side_mask_nxt = DECOMP_EN && i_strobe && i_strobe_tag.mask_beats &&
@@ -103,12 +119,12 @@ module pl_lbist_prpg
       (i_strobe_index >= seed_first) && (seed_offset < CHAIN_LEN_W'(SEED_BEATS));
 
   assign seed_beat_now = DECOMP_EN &&
-      (i_prologue_beat || (side_beat_r && (side_kind_r == BEAT_SEED)));
-  assign seed_beat_index = i_prologue_beat ? prologue_index_r : side_index_r[SEED_IDX_W-1:0];
+      (prologue_use_r || (side_beat_r && (side_kind_r == BEAT_SEED)));
+  assign seed_beat_index = prologue_use_r ? prologue_index_r : side_index_r[SEED_IDX_W-1:0];
 
   always_comb begin
     seed_nxt = seed_r;
-    if (seed_beat_now) seed_nxt[seed_beat_index] = i_chan_in;
+    if (seed_beat_now) seed_nxt[seed_beat_index] = chan_in_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -116,23 +132,33 @@ module pl_lbist_prpg
       side_beat_r      <= 1'b0;
       side_kind_r      <= BEAT_NONE;
       side_index_r     <= '0;
+      prologue_use_r   <= 1'b0;
       prologue_index_r <= '0;
       seed_r           <= '0;
     end else begin
-      side_beat_r  <= side_mask_nxt || side_seed_nxt;
-      side_kind_r  <= side_seed_nxt ? BEAT_SEED : side_mask_nxt ? BEAT_MASK : BEAT_NONE;
-      side_index_r <= side_seed_nxt ? CKPT_IDX_W'(seed_offset) : CKPT_IDX_W'(i_strobe_index);
+      side_beat_r    <= side_mask_nxt || side_seed_nxt;
+      side_kind_r    <= side_seed_nxt ? BEAT_SEED : side_mask_nxt ? BEAT_MASK : BEAT_NONE;
+      side_index_r   <= side_seed_nxt ? CKPT_IDX_W'(seed_offset) : CKPT_IDX_W'(i_strobe_index);
+      prologue_use_r <= DECOMP_EN && i_prologue_beat;
       if (i_run_start) begin
         prologue_index_r <= '0;
-      end else if (DECOMP_EN && i_prologue_beat) begin
+      end else if (prologue_use_r) begin
         prologue_index_r <= prologue_index_r + 1'b1;
       end
       seed_r <= seed_nxt;
     end
   end
 
-  // Beat marker at the port
-  assign data_beat_now = topup && i_strobe;
+  // Data beats are sampled in the cycle after their strobe
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_sample_r <= 1'b0;
+      data_use_r    <= 1'b0;
+    end else begin
+      data_sample_r <= topup && i_strobe;
+      data_use_r    <= data_sample_r;
+    end
+  end
 
   // The kind reads none between beats but 0 in reset, like every other output
   always_ff @(posedge i_clk) begin
@@ -142,19 +168,22 @@ module pl_lbist_prpg
   always_comb begin
     o_chan_in_strobe = 1'b0;
     o_chan_in_kind   = (DECOMP_EN && out_of_reset_r) ? BEAT_NONE : BEAT_DATA;
-    if (data_beat_now) begin
+    if (data_sample_r) begin
       o_chan_in_strobe = 1'b1;
       o_chan_in_kind   = BEAT_DATA;
-    end else if (seed_beat_now) begin
+    end else if (DECOMP_EN && i_prologue_beat) begin
       o_chan_in_strobe = 1'b1;
       o_chan_in_kind   = BEAT_SEED;
-    end else if (DECOMP_EN && side_beat_r) begin
+    end else if (side_seed_nxt) begin
       o_chan_in_strobe = 1'b1;
-      o_chan_in_kind   = side_kind_r;
+      o_chan_in_kind   = BEAT_SEED;
+    end else if (side_mask_nxt) begin
+      o_chan_in_strobe = 1'b1;
+      o_chan_in_kind   = BEAT_MASK;
     end
   end
 
-  // Mask beats go to the mask unit one cycle after the sample
+  // Mask beats go to the mask unit two cycles after the sample
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_valid_r <= 1'b0;
@@ -163,22 +192,25 @@ module pl_lbist_prpg
     end else begin
       mask_valid_r <= DECOMP_EN && side_beat_r && (side_kind_r == BEAT_MASK);
       mask_index_r <= side_index_r;
-      mask_data_r  <= i_chan_in;
+      mask_data_r  <= chan_in_r;
     end
   end
 
   assign o_mask_beat_valid = mask_valid_r;
   assign o_mask_beat_index = mask_index_r;
-  assign o_mask_beat_data  = mask_data_r;
+  assign o_mask_beat_data = mask_data_r;
 
-  // Data beats feed the injectors on the next step
+  // Data beats feed the injectors on the next step. At D = 2 that step comes in the cycle in which
+  // the beat reaches the channel input register, so the register is bypassed there.
+  assign data_beat = data_use_r ? chan_in_r : data_beat_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_run_start) begin
       data_beat_r <= '0;
       held_beat_r <= '0;
-    end else if (data_beat_now) begin
-      data_beat_r <= i_chan_in;
-      if (i_strobe_last) held_beat_r <= data_beat_r;
+    end else begin
+      if (data_use_r) data_beat_r <= chan_in_r;
+      if (i_strobe && i_strobe_last) held_beat_r <= data_beat;
     end
   end
 
@@ -197,11 +229,11 @@ module pl_lbist_prpg
     end
   end
 
-  // Ring generator, seeded at the prologue fill and at every load boundary in top-up mode.
-  // The last seed beat of a load can arrive in the boundary cycle, so it is taken from the pin.
+  // Ring generator, seeded at the prologue fill and at every load boundary in top-up mode. The
+  // last seed beat can reach the channel input register in that very cycle, so seed_nxt is used.
   assign seeded   = topup && (i_gen_fill || (boundary_step && boundary_seed_r));
   assign ring_src = seeded ? (gen_r ^ PRPG_WIDTH'(seed_nxt)) : gen_r;
-  assign inject   = boundary_step ? held_beat_r : data_beat_r;
+  assign inject   = boundary_step ? held_beat_r : data_beat;
 
   for (genvar i = 0; i < PRPG_WIDTH; i++) begin : g_ring
     localparam int unsigned PRED = (i + PRPG_WIDTH - 1) % PRPG_WIDTH;
@@ -261,19 +293,31 @@ module pl_lbist_prpg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_window_last |-> boundary_r && boundary_wait_r);
 
-  // Mask and seed beats sit in the second clock of a shift cycle, so channels need D >= 2
+  // Mask and seed beats are used, and data beats sampled, in the second clock of a shift cycle,
+  // so channels need D >= 2
   a_side_beat_no_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       side_beat_r |-> !i_strobe && !i_prologue_beat);
+
+  a_one_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {data_sample_r, i_prologue_beat, side_mask_nxt || side_seed_nxt}
+  ));
+
+  a_one_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {data_use_r, prologue_use_r, side_beat_r}
+  ));
 
   a_beats_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_strobe && i_strobe_tag.mask_beats && i_strobe_tag.seed_beats |-> i_strobe_tag.seed_late);
 
-  // Only the last seed beat can meet the boundary step
+  // Only the last seed beat can meet the boundary step or the prologue fill
   a_boundary_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      boundary_step && seed_beat_now |-> seed_beat_index == SEED_IDX_W'(SEED_BEATS - 1));
+      (boundary_step || i_gen_fill) && seed_beat_now |->
+      seed_beat_index == SEED_IDX_W'(SEED_BEATS - 1));
 
   a_prologue_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -231,9 +231,9 @@ module tb_prpg;
     logic [PRPG_WIDTH-1:0] gen_used;
     logic [PRPG_WIDTH-1:0] channel_seed[MAX_LOADS+1];
     logic [NUM_CHANNELS-1:0] beats[$];
-    logic [NUM_CHANNELS-1:0] mask_expect_data;
-    int unsigned mask_expect_index;
-    bit mask_expect;
+    logic [NUM_CHANNELS-1:0] mask_expect_data[2];
+    int unsigned mask_expect_index[2];
+    bit mask_expect[2];
     int unsigned prologue_count;
     int unsigned strobe_count;
     int unsigned first_seed;
@@ -247,7 +247,7 @@ module tb_prpg;
     run_cfg.scanout_en = 1'($urandom);
     prologue_count = 0;
     strobe_count = 0;
-    mask_expect = 1'b0;
+    mask_expect = '{1'b0, 1'b0};
     holding = 1'b0;
     first_seed = ppm ? MASK_BEATS : 0;
     for (int p = 0; p <= int'(MAX_LOADS); p++) channel_seed[p] = '0;
@@ -271,11 +271,13 @@ module tb_prpg;
       end
       #1;
 
-      // Expected beat in this cycle
+      // Expected beat in this cycle: mask and seed beats with their strobe, data beats one cycle
+      // after it
       expect_strobe = 1'b0;
       expect_kind = BEAT_NONE;
       beat_index = 0;
-      if (topup && now.strobe) begin
+      if (previous.strobe) beats.push_back(topup ? chan_in : '0);
+      if (topup && previous.strobe) begin
         expect_strobe = 1'b1;
         expect_kind   = BEAT_DATA;
       end else if (now.prologue_beat) begin
@@ -283,18 +285,18 @@ module tb_prpg;
         expect_kind = BEAT_SEED;
         beat_index = prologue_count++;
         channel_seed[0][8*beat_index+:8] = chan_in;
-      end else if (previous.strobe && previous.tag.mask_beats &&
-                   previous.strobe_index < CHAIN_LEN_W'(MASK_BEATS)) begin
+      end else if (now.strobe && now.tag.mask_beats &&
+                   now.strobe_index < CHAIN_LEN_W'(MASK_BEATS)) begin
         expect_strobe = 1'b1;
         expect_kind = BEAT_MASK;
-        beat_index = int'(previous.strobe_index);
-      end else if (previous.strobe && previous.tag.seed_beats &&
-                   previous.strobe_index >= CHAIN_LEN_W'(first_seed) &&
-                   previous.strobe_index < CHAIN_LEN_W'(first_seed + SEED_BEATS)) begin
+        beat_index = int'(now.strobe_index);
+      end else if (now.strobe && now.tag.seed_beats &&
+                   now.strobe_index >= CHAIN_LEN_W'(first_seed) &&
+                   now.strobe_index < CHAIN_LEN_W'(first_seed + SEED_BEATS)) begin
         expect_strobe = 1'b1;
         expect_kind = BEAT_SEED;
-        beat_index = int'(previous.strobe_index) - first_seed;
-        channel_seed[previous.load+1][8*beat_index+:8] = chan_in;
+        beat_index = int'(now.strobe_index) - first_seed;
+        channel_seed[now.load+1][8*beat_index+:8] = chan_in;
       end
       if (chan_in_strobe !== expect_strobe || chan_in_kind !== expect_kind) begin
         fail($sformatf(
@@ -311,15 +313,18 @@ module tb_prpg;
         fail("channel outputs without DECOMP_EN");
       end
 
-      // Mask beats reach the mask unit one cycle after the sample
-      if (mask_beat_valid !== mask_expect ||
-          (mask_expect && (mask_beat_index !== CKPT_IDX_W'(mask_expect_index) ||
-                           mask_beat_data !== mask_expect_data))) begin
+      // Mask beats reach the mask unit two cycles after the sample
+      if (mask_beat_valid !== mask_expect[1] ||
+          (mask_expect[1] && (mask_beat_index !== CKPT_IDX_W'(mask_expect_index[1]) ||
+                              mask_beat_data !== mask_expect_data[1]))) begin
         fail($sformatf("mask beat cycle %0d", n));
       end
-      mask_expect = (expect_kind == BEAT_MASK) && expect_strobe;
-      mask_expect_index = beat_index;
-      mask_expect_data = chan_in;
+      mask_expect[1] = mask_expect[0];
+      mask_expect_index[1] = mask_expect_index[0];
+      mask_expect_data[1] = mask_expect_data[0];
+      mask_expect[0] = (expect_kind == BEAT_MASK) && expect_strobe;
+      mask_expect_index[0] = beat_index;
+      mask_expect_data[0] = chan_in;
       checks++;
 
       // Last slice held through the capture window
@@ -348,7 +353,6 @@ module tb_prpg;
         bist_gen = ring_step(bist_gen);
         if (u_dut.gen_r !== gen) fail($sformatf("generator state after strobe %0d", strobe_count));
         if (u_dut_bist.gen_r !== bist_gen) fail("generator state without DECOMP_EN");
-        beats.push_back(topup ? chan_in : '0);
         last_slice = slice(gen_used);
         holding = now.strobe_last && (now.tag.kind == LOAD_PATTERN || now.tag.kind == LOAD_V2);
         strobe_count++;
@@ -400,7 +404,7 @@ module tb_prpg;
       execute(.seed({$urandom, $urandom}), .topup(0), .ppm(0), .reset_at(MAX_CYCLES));
     end
 
-    // Top-up, with the last seed beat in the cycle after the last strobe
+    // Top-up, with the last seed beat in the cycle of the last strobe
     for (int r = 0; r < 24; r++) begin
       bit ppm;
       int unsigned length;

@@ -50,6 +50,8 @@ sees the block through the C register header under `sw/`.
   per chain.
 * Top-up through eight channels with a 64-bit channel seed per load, per-pattern masks loaded
   through the channels and double-buffered, static masks, and channel scan-out in two beats.
+  The channel inputs go straight into a register at the block edge, and every beat is used
+  from there.
 * Compactor of 256 chains into 16 outputs with distinct weight-3 columns, a 64-bit MISR, interval
   signatures (a short last interval is closed by the final unload), checkpoint compare with the
   first failing interval and a failure count.
@@ -193,8 +195,6 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
 * `make gls-top` was run on an earlier commit's netlist and on the default build only.
 * The scan cell asserts its shift and its hold latch but not its capture, because a cell behind
   the demonstrator's unsynchronized input can see D change at the clock edge.
-* The last seed beat of a load reaches the generator straight from `i_chan_in`, without the
-  channel input register that the architecture shows. It meets timing in synthesis.
 * A signature whose last strobe came before an abort can appear after ABORTED is set (specified
   in the interface specification, Commit point and abort).
 * The unit-test predictors of the clock controller, the sequencer and the register unit were
