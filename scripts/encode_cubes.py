@@ -39,11 +39,12 @@ Stream files (written with --write DIR, as DIR/NAME.beats and DIR/NAME.cube):
   the beat (0 data, 1 mask, 2 seed) and the beat is two hex digits, bit i
   being channel i. The run starts with the 8 seed beats of the prologue
   (seed beat b carries bits 8b to 8b+7 of the channel seed). Then every load
-  follows shift by shift: the data beat of the shift, then the beat of the
-  shift cycle's second clock if it has one. That is a mask beat in shift
-  cycles 0 to 31 of a pattern's load (the V2 load in ES) with per-pattern
-  masks, or a seed beat of the next load in shift cycles K0 to K0+7 (K0 = 32
-  with per-pattern masks, 0 without) of every load but the final unload.
+  follows shift by shift: the beat of the shift cycle's first clock if it has
+  one, then the data beat of the shift in the second clock. The first-clock
+  beat is a mask beat in shift cycles 0 to 31 of a pattern's load (the V2
+  load in ES) with per-pattern masks, or a seed beat of the next load in
+  shift cycles K0 to K0+7 (K0 = 32 with per-pattern masks, 0 without) of
+  every load but the final unload.
   Mask beats are 00, so no chain is masked. A testbench reads the next line
   at every o_chan_in_strobe and can compare the kind with o_chan_in_kind.
 
@@ -200,11 +201,11 @@ def channel_beats(seeds, data, mode, masks):
         final = load == len(data) - 1
         mask_load = masks and not final and (mode != "es" or load % 2 == 1)
         for shift, value in enumerate(beats):
-            stream.append((DATA, value))
             if mask_load and shift < MASK_BEATS:
                 stream.append((MASK, 0))
             elif not final and first_seed <= shift < first_seed + SEED_BEATS:
                 stream.append(seed_beat(seeds[load + 1], shift - first_seed))
+            stream.append((DATA, value))
     return stream
 
 
