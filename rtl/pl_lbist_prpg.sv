@@ -55,46 +55,46 @@ module pl_lbist_prpg
     end
   endfunction
 
-  logic                                            topup;
-  logic                                            step;
-  logic                                            boundary_r;
-  logic                                            boundary_wait_r;
-  logic                                            boundary_step;
-  logic                                            boundary_seed_r;
-  logic                                            seeded;
-  logic       [NUM_CHANNELS-1:0]                   held_beat_r;
-  logic       [  PRPG_WIDTH-1:0]                   gen_r;
-  logic       [  PRPG_WIDTH-1:0]                   gen_nxt;
-  logic       [  PRPG_WIDTH-1:0]                   ring_src;
-  logic       [  PRPG_WIDTH-1:0]                   ring_out;
-  logic       [NUM_CHANNELS-1:0]                   inject;
-  logic       [  NUM_CHAINS-1:0]                   shifter_out;
-  logic       [  NUM_CHAINS-1:0]                   si_r;
-  logic       [  NUM_CHAINS-1:0]                   si_nxt;
-  logic       [NUM_CHANNELS-1:0]                   data_beat_r;
-  logic       [NUM_CHANNELS-1:0]                   data_beat;
+  logic                                      topup;
+  logic                                      step;
+  logic                                      boundary_r;
+  logic                                      boundary_wait_r;
+  logic                                      boundary_step;
+  logic                                      boundary_seed_r;
+  logic                                      seeded;
+  logic [NUM_CHANNELS-1:0]                   held_beat_r;
+  logic [  PRPG_WIDTH-1:0]                   gen_r;
+  logic [  PRPG_WIDTH-1:0]                   gen_nxt;
+  logic [  PRPG_WIDTH-1:0]                   ring_src;
+  logic [  PRPG_WIDTH-1:0]                   ring_out;
+  logic [NUM_CHANNELS-1:0]                   inject;
+  logic [  NUM_CHAINS-1:0]                   shifter_out;
+  logic [  NUM_CHAINS-1:0]                   si_r;
+  logic [  NUM_CHAINS-1:0]                   si_nxt;
+  logic [NUM_CHANNELS-1:0]                   data_beat_r;
+  logic [NUM_CHANNELS-1:0]                   data_beat;
 
   // Channel beats
-  logic       [NUM_CHANNELS-1:0]                   chan_in_r;
-  logic                                            data_sample_r;
-  logic                                            data_use_r;
-  logic                                            prologue_use_r;
-  logic                                            out_of_reset_r;
-  logic                                            side_beat_r;
-  beat_kind_e                                      side_kind_r;
-  logic       [  CKPT_IDX_W-1:0]                   side_index_r;
-  logic                                            side_mask_nxt;
-  logic                                            side_seed_nxt;
-  logic       [ CHAIN_LEN_W-1:0]                   seed_first;
-  logic       [ CHAIN_LEN_W-1:0]                   seed_offset;
-  logic       [  SEED_IDX_W-1:0]                   prologue_index_r;
-  logic                                            seed_beat_now;
-  logic       [  SEED_IDX_W-1:0]                   seed_beat_index;
-  logic       [  SEED_BEATS-1:0][NUM_CHANNELS-1:0] seed_r;
-  logic       [  SEED_BEATS-1:0][NUM_CHANNELS-1:0] seed_nxt;
-  logic                                            mask_valid_r;
-  logic       [  CKPT_IDX_W-1:0]                   mask_index_r;
-  logic       [NUM_CHANNELS-1:0]                   mask_data_r;
+  logic [NUM_CHANNELS-1:0]                   chan_in_r;
+  logic                                      data_sample_r;
+  logic                                      data_use_r;
+  logic                                      prologue_use_r;
+  logic                                      out_of_reset_r;
+  logic                                      side_beat_r;
+  logic                                      side_seed_r;
+  logic [  CKPT_IDX_W-1:0]                   side_index_r;
+  logic                                      side_mask_nxt;
+  logic                                      side_seed_nxt;
+  logic [ CHAIN_LEN_W-1:0]                   seed_first;
+  logic [ CHAIN_LEN_W-1:0]                   seed_offset;
+  logic [  SEED_IDX_W-1:0]                   prologue_index_r;
+  logic                                      seed_beat_now;
+  logic [  SEED_IDX_W-1:0]                   seed_beat_index;
+  logic [  SEED_BEATS-1:0][NUM_CHANNELS-1:0] seed_r;
+  logic [  SEED_BEATS-1:0][NUM_CHANNELS-1:0] seed_nxt;
+  logic                                      mask_valid_r;
+  logic [  CKPT_IDX_W-1:0]                   mask_index_r;
+  logic [NUM_CHANNELS-1:0]                   mask_data_r;
 
   assign topup = DECOMP_EN && i_active_run.topup_en;
   assign boundary_step = boundary_r && (!boundary_wait_r || i_window_last);
@@ -118,8 +118,7 @@ module pl_lbist_prpg
   assign side_seed_nxt = DECOMP_EN && i_strobe && i_strobe_tag.seed_beats &&
       (i_strobe_index >= seed_first) && (seed_offset < CHAIN_LEN_W'(SEED_BEATS));
 
-  assign seed_beat_now = DECOMP_EN &&
-      (prologue_use_r || (side_beat_r && (side_kind_r == BEAT_SEED)));
+  assign seed_beat_now = DECOMP_EN && (prologue_use_r || (side_beat_r && side_seed_r));
   assign seed_beat_index = prologue_use_r ? prologue_index_r : side_index_r[SEED_IDX_W-1:0];
 
   always_comb begin
@@ -130,14 +129,14 @@ module pl_lbist_prpg
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       side_beat_r      <= 1'b0;
-      side_kind_r      <= BEAT_NONE;
+      side_seed_r      <= 1'b0;
       side_index_r     <= '0;
       prologue_use_r   <= 1'b0;
       prologue_index_r <= '0;
       seed_r           <= '0;
     end else begin
       side_beat_r    <= side_mask_nxt || side_seed_nxt;
-      side_kind_r    <= side_seed_nxt ? BEAT_SEED : side_mask_nxt ? BEAT_MASK : BEAT_NONE;
+      side_seed_r    <= side_seed_nxt;
       side_index_r   <= side_seed_nxt ? CKPT_IDX_W'(seed_offset) : CKPT_IDX_W'(i_strobe_index);
       prologue_use_r <= DECOMP_EN && i_prologue_beat;
       if (i_run_start) begin
@@ -190,7 +189,7 @@ module pl_lbist_prpg
       mask_index_r <= '0;
       mask_data_r  <= '0;
     end else begin
-      mask_valid_r <= DECOMP_EN && side_beat_r && (side_kind_r == BEAT_MASK);
+      mask_valid_r <= DECOMP_EN && side_beat_r && !side_seed_r;
       mask_index_r <= side_index_r;
       mask_data_r  <= chan_in_r;
     end
