@@ -733,6 +733,12 @@ cycle right after the last strobe. The data beat follows in the second clock, be
 knows a strobe only in its own cycle. The stimulus rules count beats by strobe and load, so they
 do not depend on these cycles.
 
+The strobe and kind confirm a beat only in the cycle of its sample, which is too late for a tester
+to react to. The tester therefore drives every beat for a cycle that it counts from the access
+phase of START. A run that uses the channels must be started through APB, because a START through
+the test data register is served in one of two cycles (Test data register, Request timing) and
+nothing shows which before the first seed beat. The block does not refuse such a START.
+
 Data beats
   In top-up mode, ``i_chan_in`` is sampled in the cycle after every strobe as the data beat of
   that strobe. This includes the strobes of the final unload and the last strobe before an abort.
@@ -749,6 +755,8 @@ Seed beats
   without, in every load including the V1 loads of ES. *K0* follows the per-pattern-mask field
   of the pattern whose load carries the beats. Seed beat *b* gives bits 8 *b* to
   8 *b* + 7 of *CS*. The seed of the first load arrives in run cycles 4 to 11 in the same order.
+  An abort that acts from a cycle *x* within them ends these beats: the beats up to cycle *x* are
+  sampled and none after it.
   The final unload carries neither mask beats nor seed beats. In LOS the first clock of the last
   shift cycle (*L* - 1) is the strobe in cycle *B*, whatever the launch slots.
 
