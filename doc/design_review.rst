@@ -128,6 +128,68 @@ Findings
      - START is refused with START_NO_TM unless STATUS.TM_READY is set.
      - ``top-errors`` (START with test mode off is refused with START_NO_TM), ``unit-seq`` (START during the entry sequence). Passing.
 
+Review of the channel input register and the TDR request window
+----------------------------------------------------------------
+
+Two later changes went through the same review, with only the requirements and the changed
+specification in hand: the channel input register, which moved the mask and seed beats into the
+first clock of a shift cycle and the data beats into the second, and the exact cycle in which the
+``i_clk`` side serves a TDR request. The rows below are what the review could show. Each was fixed
+in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - ABORT written in run cycle 3 of a top-up run acts from cycle 5, inside the prologue seed
+       beats of cycles 4 to 11. The text still asked for seed strobes after BUSY had cleared.
+     - low
+     - The beats up to the abort cycle *x* are sampled and none after it.
+     - No test aborts inside the prologue of a top-up run. Listed as a known issue.
+   * - C2
+     - START through the TDR is served in one of two cycles, and the tester drives the beats
+       from run cycle 4 on, one per cycle. Nothing the tester sees tells it which cycle before
+       the first seed beat, because strobe and kind come in the cycle of the sample.
+     - medium
+     - A run that uses the channels is started through APB. The block does not refuse a START
+       through the TDR.
+     - A rule for the tester, not checked by the block or a test. Listed as a known issue.
+   * - T1
+     - DR scans of one bit each, back to back at 40 MHz TCK. Each request waits three edges for
+       the previous acknowledge to fall, so every scan falls one edge further behind, and the
+       fifth Update-DR comes while the fourth request still waits. It is dropped with overrun,
+       against the old claim that overrun needs a stopped ``i_clk``.
+     - medium
+     - A waiting request is in flight, an Update-DR at the edge that takes an answer is dropped,
+       and overrun at nominal clocks is stated for chained scans of at most one bit.
+     - ``top-tdr_overrun`` reaches overrun by stopping ``i_clk`` only. No test chains one-bit
+       scans. Listed as a known issue.
+   * - T2
+     - TDR read of MISR_LO, then an ``i_clk`` reset, then a TDR read of MISR_HI. The text said
+       it returns the high word of the earlier read, while the holding register is reset.
+     - low
+     - The high word is that of the last ``_LO`` read since the last ``i_clk`` reset, else 0.
+     - Not covered by a test.
+   * - T3
+     - APB writes a checkpoint entry in the cycle in which a TDR read of the same entry fetches
+       it. The text gave the value of the serve cycle but named a fetch one cycle earlier.
+     - low
+     - The write is forwarded, so the read returns the word of the serve cycle.
+     - ``unit-tdr`` forwards 120 writes each way. Passing.
+   * - T4
+     - APB reads an unmapped address in the cycle that would serve a TDR request. One rule
+       deferred the TDR on any access phase, the table of requests that meet only on an access
+       to the register file, one cycle apart.
+     - low
+     - Both say that any APB access phase defers the TDR request.
+     - ``unit-tdr`` serves 1,143 requests behind APB access phases. Passing.
+
 Claims that held
 ----------------
 
