@@ -35,10 +35,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and layout
-# The first detailed-routing pass at 40% utilization and 0.60 placement density left about ten
-# thousand violations in the dense compactor, MISR and checkpoint-table logic. We spread the cells
-# further, because the block has slack to spare and the router converges far better with room
-# beside each pin.
+# At 40% utilization and 0.60 placement density the first detailed-routing pass left about ten
+# thousand violations and the router converged slowly. We spread the cells further, because the
+# block has setup slack to spare and the router needs room beside each pin.
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -17,10 +17,7 @@ pnr:
 # Checks of a finished layout alone, for example one left by an earlier make pnr
 pnr-report:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
-	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_checks.tcl RUN_LOG_NAME_STEM=pnr_checks \
-	  > $(PNR_WORK)/pnr_checks.log 2>&1 || { tail -20 $(PNR_WORK)/pnr_checks.log; exit 1; }
-	$(PYTHON_HOST) syn/pnr_report.py $(PNR_WORK)/reports/$(PNR_STAGE_DIR) \
-	  $(PNR_WORK)/logs/$(PNR_STAGE_DIR)
+	$(call signoff,$(PNR_FLOW),layout,$(PNR_WORK),$(PNR_WORK)/reports/$(PNR_STAGE_DIR))
 
 # Gate-level checks on the synthesized netlist
 # GLS_NETLIST may name another netlist of the default build, such as the layout's 6_final.v.
