@@ -155,10 +155,14 @@ if {$stage eq "layout"} {
       set section partial
     } elseif {[regexp {^ (\S+)$} $line -> name] && $section ne ""} {
       # A driver without loads (an unused output or a dummy clock load) has nothing to route.
-      set name [string map {"\\" ""} $name]
-      set term [$block findITerm $name]
-      if {$term eq "NULL"} {
-        set term [$block findBTerm $name]
+      set term "NULL"
+      foreach candidate [list $name [string map {"\\" ""} $name]] {
+        if {$term eq "NULL"} {
+          set term [$block findITerm $candidate]
+        }
+        if {$term eq "NULL"} {
+          set term [$block findBTerm $candidate]
+        }
       }
       if {$term eq "NULL"} {
         error "no pin or port named $name"
