@@ -105,7 +105,7 @@ Ports
    * - ``i_chan_in``
      - in
      - 8
-     - Tester scan-in channels
+     - Tester scan-in channels, taken into a register at the end of every cycle
    * - ``o_chan_in_strobe``
      - out
      - 1
@@ -722,25 +722,40 @@ Channels
 --------
 
 The channels are used only with ``DECOMP_EN``. Every beat that the block samples is marked by
-``o_chan_in_strobe`` and ``o_chan_in_kind`` in the cycle of the sample.
+``o_chan_in_strobe`` and ``o_chan_in_kind`` in the cycle of the sample. The block takes
+``i_chan_in`` into its channel input register at the end of every cycle and uses a beat only from
+that register, from the cycle after the sample on.
+
+Within a shift cycle the mask or seed beat is sampled in the first clock, the cycle of the strobe,
+and the data beat in the second clock. The seed beats sit in the first clock so that the last seed
+beat of a load is in the register when the generator takes the next load's seed, which can be the
+cycle right after the last strobe. The data beat follows in the second clock, because the block
+knows a strobe only in its own cycle. The stimulus rules count beats by strobe and load, so they
+do not depend on these cycles.
 
 Data beats
-  In top-up mode, ``i_chan_in`` is sampled in the cycle of every strobe as the data beat of that
-  strobe.
+  In top-up mode, ``i_chan_in`` is sampled in the cycle after every strobe as the data beat of
+  that strobe. This includes the strobes of the final unload and the last strobe before an abort.
+  In LOS the data beat of the last strobe of a load (in cycle *B*) is sampled in cycle *B* + 1.
 
 Mask beats
   With per-pattern masks, the pattern's load (in ES the V2 load) carries 32 mask beats in the
-  second clock of shift cycles 0 to 31. Beat *b* gives mask bits 8 *b* to 8 *b* + 7 (bit *i* of
+  first clock of shift cycles 0 to 31. Beat *b* gives mask bits 8 *b* to 8 *b* + 7 (bit *i* of
   the beat is chain 8 *b* + *i*).
 
 Seed beats
   In top-up mode, every load except the final unload carries the channel seed of the next load in
-  the second clock of shift cycles *K0* to *K0* + 7, where *K0* = 32 with per-pattern masks and 0
+  the first clock of shift cycles *K0* to *K0* + 7, where *K0* = 32 with per-pattern masks and 0
   without, in every load including the V1 loads of ES. *K0* follows the per-pattern-mask field
   of the pattern whose load carries the beats. Seed beat *b* gives bits 8 *b* to
   8 *b* + 7 of *CS*. The seed of the first load arrives in run cycles 4 to 11 in the same order.
-  The final unload carries neither mask beats nor seed beats. In LOS the second clock of the last
-  shift cycle (*L* - 1) is cycle *B* + 1, whatever the launch slots.
+  The final unload carries neither mask beats nor seed beats. In LOS the first clock of the last
+  shift cycle (*L* - 1) is the strobe in cycle *B*, whatever the launch slots.
+
+  In a shift cycle that carries both, the mask or seed beat therefore comes before the data beat.
+  For example, a top-up load at *D* = 2 without per-pattern masks whose first strobe is in cycle
+  *s* samples seed beat 0 in *s*, data beat 0 in *s* + 1, seed beat 1 in *s* + 2, data beat 1 in
+  *s* + 3, and so on.
 
 Scan-out
   With channel scan-out on, every compacted strobe in cycle *t* sends compactor outputs 0 to 7 in
