@@ -677,7 +677,36 @@ class pl_tb_model;
   // Stimulus
   //--------------------------------------------------------------------------------------------
 
-  protected function bit [7:0] sample (int r);
+  // Sample cycles of the channel beats, in run cycles. A mask or seed beat is sampled in the first
+  // clock of its shift cycle and a data beat in the second, which the channel features' D >= 2
+  // keeps apart.
+  protected function int prologue_beat_cycle(int b);
+    return RUN_SEED_BEAT_CYCLE + b;
+  endfunction
+
+  protected function int load_beat_cycle(int p, int shift);
+    return loads[p].start + shift * int'(loads[p].divider);
+  endfunction
+
+  protected function int data_beat_cycle(int strobe_cycle);
+    return strobe_cycle + 1;
+  endfunction
+
+  // Absolute sample cycle of mask beat b of load p
+  function longint mask_beat_cycle(int p, int b);
+    return abs_cycle(load_beat_cycle(p, b));
+  endfunction
+
+  protected function bit [7:0] sample (int r, bit [1:0] kind);
+    if (kind_at.exists(r))
+      $fatal(
+          1,
+          "model: channel beats of kinds %0d and %0d both sampled in run cycle %0d",
+          kind_at[r],
+          kind,
+          r
+      );
+    kind_at[r] = kind;
     return chan.value(abs_cycle(r));
   endfunction
 
@@ -692,28 +721,22 @@ class pl_tb_model;
     for (int n = 0; n < run.patterns; n++) ppm_mask.push_back('0);
     if (run.topup) begin
       for (int b = 0; b < SEED_BEATS; b++) begin
-        int r = RUN_SEED_BEAT_CYCLE + b;
-        load_seed[0][8*b+:8] = sample (r);
-        kind_at[r] = BEAT_SEED;
+        load_seed[0][8*b+:8] = sample (prologue_beat_cycle(b), BEAT_SEED);
       end
     end
     foreach (loads[p]) begin
-      int s = loads[p].start;
-      int d = loads[p].divider;
       if (loads[p].mask_beats) begin
         for (int b = 0; b < MASK_BEATS; b++) begin
-          int r = s + b * d + 1;
+          int r = load_beat_cycle(p, b);
           if (r >= cut) break;
-          ppm_mask[loads[p].pattern][8*b+:8] = sample (r);
-          kind_at[r] = BEAT_MASK;
+          ppm_mask[loads[p].pattern][8*b+:8] = sample (r, BEAT_MASK);
         end
       end
       if (loads[p].seed_beats && p + 1 < loads.size()) begin
         for (int b = 0; b < SEED_BEATS; b++) begin
-          int r = s + (int'(loads[p].seed_first) + b) * d + 1;
+          int r = load_beat_cycle(p, int'(loads[p].seed_first) + b);
           if (r >= cut) break;
-          load_seed[p+1][8*b+:8] = sample (r);
-          kind_at[r] = BEAT_SEED;
+          load_seed[p+1][8*b+:8] = sample (r, BEAT_SEED);
         end
       end
     end
@@ -747,8 +770,7 @@ class pl_tb_model;
         strobe_at_q[r] = j;
 
         state = pl_tb_ring_step(applied) ^ ((j >= 2) ? pl_tb_inject(beats[j-2]) : 64'h0);
-        beats.push_back(run.topup ? sample (r) : 8'h00);
-        if (run.topup) kind_at[r] = BEAT_DATA;
+        beats.push_back(run.topup ? sample (data_beat_cycle(r), BEAT_DATA) : 8'h00);
         j++;
       end
     end

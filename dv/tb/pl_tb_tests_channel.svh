@@ -313,7 +313,7 @@ function void plant_x_masks(pl_tb_model timing, pl_tb_chan_script script, bit op
     longint cycle;
     bit [7:0] beat;
     if (!load.mask_beats) continue;
-    cycle = timing.abs_cycle(load.start + int'(load.divider) + 1);
+    cycle = timing.mask_beat_cycle(p, 1);
     beat  = env.chan_source.value(cycle);
     if (open.exists(load.pattern)) beat &= 8'h3f;
     else beat |= 8'hc0;

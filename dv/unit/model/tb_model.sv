@@ -559,21 +559,25 @@ module tb_model;
     expect_eq("top-up first shift", m.strobes[0].cycle, m.abs_cycle(16));
     for (int b = 0; b < 8; b++) begin
       seed0[8*b+:8] = source.value(m.abs_cycle(4 + b));
-      seed1[8*b+:8] = source.value(m.abs_cycle(16 + 2 * b + 1));
+      seed1[8*b+:8] = source.value(m.abs_cycle(16 + 2 * b));
       expect_eq($sformatf("prologue seed beat %0d kind", b), m.chan_in_kind(m.abs_cycle(4 + b)),
                 BEAT_SEED);
-      expect_eq($sformatf("load seed beat %0d kind", b), m.chan_in_kind(m.abs_cycle(17 + 2 * b)),
+      expect_eq($sformatf("load seed beat %0d kind", b), m.chan_in_kind(m.abs_cycle(16 + 2 * b)),
                 BEAT_SEED);
+      expect_eq($sformatf("data beat %0d kind", b), m.chan_in_kind(m.abs_cycle(17 + 2 * b)),
+                BEAT_DATA);
     end
-    expect_eq("data beat kind", m.chan_in_kind(m.abs_cycle(18)), BEAT_DATA);
-    expect_eq("idle kind", m.chan_in_kind(m.abs_cycle(3)), BEAT_NONE);
+    expect_eq("idle kind before the prologue beats", m.chan_in_kind(m.abs_cycle(3)), BEAT_NONE);
+    expect_eq("idle kind before the first strobe", m.chan_in_kind(m.abs_cycle(15)), BEAT_NONE);
+    expect_eq("last strobe of the final unload", m.strobes[15].cycle, m.abs_cycle(48));
+    expect_eq("data beat of the last strobe", m.chan_in_kind(m.abs_cycle(49)), BEAT_DATA);
 
     state = 64'h1 ^ seed0;
     for (int j = 0; j < 16; j++) begin
       bit [63:0] applied = (j == 8) ? state ^ seed1 : state;
       expect_vec($sformatf("top-up slice %0d", j), m.strobes[j].slice, pl_tb_slice(applied));
       state = pl_tb_ring_step(applied) ^ ((j >= 2) ? pl_tb_inject(data[j-2]) : 64'h0);
-      data.push_back(source.value(m.strobes[j].cycle));
+      data.push_back(source.value(m.strobes[j].cycle + 1));
     end
   endtask
 
@@ -684,12 +688,14 @@ module tb_model;
     for (int n = 0; n < 2; n++) begin
       expected[n] = 256'hffff;
       for (int b = 0; b < 32; b++) begin
-        expected[n][8*b+:8] |= source.value(m.abs_cycle(starts[n] + 2 * b + 1));
+        expected[n][8*b+:8] |= source.value(m.abs_cycle(starts[n] + 2 * b));
         expect_eq($sformatf("pattern %0d mask beat %0d kind", n, b), m.chan_in_kind(
-                  m.abs_cycle(starts[n] + 2 * b + 1)), BEAT_MASK);
+                  m.abs_cycle(starts[n] + 2 * b)), BEAT_MASK);
+        expect_eq($sformatf("pattern %0d second clock %0d kind", n, b), m.chan_in_kind(
+                  m.abs_cycle(starts[n] + 2 * b + 1)), BEAT_NONE);
       end
     end
-    expect_eq("no beat after the mask beats", m.chan_in_kind(m.abs_cycle(starts[0] + 65)),
+    expect_eq("no beat after the mask beats", m.chan_in_kind(m.abs_cycle(starts[0] + 64)),
               BEAT_NONE);
     expect_vec("unload of pattern 0 masked by its own mask", m.strobes[40].mask, expected[0]);
     expect_vec("unload of pattern 1 masked by its own mask", m.strobes[119].mask, expected[1]);
