@@ -17,6 +17,7 @@ task automatic run_channel_test(string test_name, output bit known);
     "chan_masks": chan_masks();
     "chan_scanout": chan_scanout();
     "chan_refused": chan_refused();
+    "chan_abort": chan_abort();
     default: begin
       known = 1'b0;
       env.scoreboard.check_idle_kind = 1'b0;
@@ -547,4 +548,76 @@ task automatic chan_refused();
                           "STATIC_MASK%0d reads %h without a mask unit", w, word));
     end
   end
+endtask
+
+// ABORT around a strobe of a top-up load. The data beat of the last strobe before the abort is
+// still sampled, in the cycle after that strobe, and no mask or seed beat follows it.
+task automatic chan_abort();
+  launch_mode_e modes[3] = '{MODE_LOC, MODE_LOS, MODE_ES};
+  bit demo_saved = env.demo_masked;
+  int unsigned gap_saved = env.apb.max_gap;
+  int unsigned runs = 0;
+  env.demo_masked = env.mask_en;
+  env.apb.max_gap = 0;
+
+  foreach (modes[i]) begin
+    pl_tb_cfg cfg = env.new_cfg();
+    pl_tb_model timing;
+    pl_tb_load_t load;
+    int strobe;
+    int unsigned last_shift;
+    bit short_chains;
+    if (!mode_built(modes[i])) continue;
+
+    // Short loads with the long chains masked, so every run stays quick
+    cfg.allowed_modes = 3'b001 << modes[i];
+    cfg.max_extra_masks = 0;
+    cfg.min_patterns = 2;
+    cfg.max_patterns = 2;
+    for (int tries = 0; tries < 100; tries++) begin
+      draw_channel_cfg(cfg, 1'b1, 1'($urandom) & env.mask_en, 1'($urandom));
+      cfg.chain_len = 9'(cfg.ppm ? $urandom_range(64, MIN_LEN_PPM) : $urandom_range(48, 8));
+      cfg.compare   = 1'b0;
+      cfg.post_randomize();
+      if (env.check_cfg(cfg) == ERR_NONE) break;
+    end
+    short_chains = cfg.chain_len < 9'(NUM_CHAINS - 7);
+    pl_tb_report::info({"run: ", cfg.describe()});
+    env.write_config(cfg);
+    enter_test_mode();
+
+    // A strobe among the mask and seed beats of the second load
+    timing = env.timing_model(cfg, env.probe.cycle + 100);
+    if (timing.start_error != ERR_NONE) begin
+      pl_tb_report::error($sformatf(
+                          "%s top-up refused with code %h", modes[i].name(), timing.start_error));
+      continue;
+    end
+    load = timing.loads[1];
+    last_shift = load.seed_first + SEED_BEATS - 1;
+    if (last_shift > cfg.chain_len - 2) last_shift = cfg.chain_len - 2;
+    strobe = load.start + int'(load.divider) * $urandom_range(last_shift, 0);
+
+    // ABORT acting one cycle before the strobe, in it, and one cycle after it
+    for (int acts = strobe - 1; acts <= strobe + 1; acts++) begin
+      pl_tb_model model;
+      longint unsigned aborts[$];
+      env.clear_irqs();
+      model = env.new_model(cfg);
+      model.start_cycle = env.probe.cycle + 24;
+      model.allow_unmasked_x = !env.mask_en && short_chains;
+      if (short_chains) model.demo_mode = DEMO_UNKNOWN;
+      aborts.push_back(model.start_cycle + 1 + longint'(acts) - 2);
+      pl_tb_report::info($sformatf("ABORT acting in run cycle %0d, strobe in %0d", acts, strobe));
+      env.run(model, cfg, .aborts(aborts), .x_run(model.allow_unmasked_x));
+      pl_tb_report::check(
+          model.aborted && model.abort_case == 1, $sformatf(
+          "the model should stop in the load: aborted %0d case %0d", model.aborted, model.abort_case
+          ));
+      runs++;
+    end
+  end
+  pl_tb_report::info($sformatf("%0d aborted top-up runs", runs));
+  env.demo_masked = demo_saved;
+  env.apb.max_gap = gap_saved;
 endtask
