@@ -24,7 +24,16 @@ class pl_tb_model;
   longint start_cycle = 0;
   pl_tb_apply_t applies[$];
   longint abort_cycles[$];
+  longint busy_start_cycles[$];
+  longint staged_write_cycles[$];
+  longint error_clear_cycles[$];
   pl_tb_chan_source chan;
+
+  // Register values of the last run, shown until this run replaces them
+  bit prev_known = 0;
+  bit [31:0] prev_pattern = '0;
+  bit [63:0] prev_sig = '0;
+  pl_tb_model_errors errors;
 
   // Partition side
   demo_mode_e demo_mode = DEMO_ORACLE;
@@ -52,6 +61,7 @@ class pl_tb_model;
   bit [31:0] result_end;
   bit [31:0] pattern_end;
   err_code_e error_end;
+  bit error_end_exact;
   bit [IRQ_W-1:0] irq_status_end;
   bit [63:0] misr_end;
   bit [63:0] misr_x_end;
@@ -99,6 +109,7 @@ class pl_tb_model;
     this.se_pipe = se_pipe_stages;
     this.hu_pipe = hu_pipe_stages;
     chan = new();
+    errors = new();
     if (!$value$plusargs("PYTHON=%s", python_path)) python_path = "python3";
     if (!$value$plusargs("NETLIST=%s", netlist_path)) netlist_path = "";
     if (!$value$plusargs("ROOT=%s", root)) root = ".";
@@ -121,6 +132,21 @@ class pl_tb_model;
 
   function void add_abort(longint cycle);
     abort_cycles.push_back(cycle);
+  endfunction
+
+  // A START after the run's own, which can only be refused
+  function void add_start(longint cycle);
+    busy_start_cycles.push_back(cycle);
+  endfunction
+
+  // A write to a staged register, refused while the configuration is locked
+  function void add_staged_write(longint cycle);
+    staged_write_cycles.push_back(cycle);
+  endfunction
+
+  // A write of 1 to IRQ_STATUS.ERROR
+  function void add_error_clear(longint cycle);
+    error_clear_cycles.push_back(cycle);
   endfunction
 
   // Cycle conversion
@@ -207,13 +233,18 @@ class pl_tb_model;
     return checking(cycle) || apply_pending(cycle);
   endfunction
 
+  function bit busy(longint cycle);
+    int r = run_cycle(cycle);
+    return start_error == ERR_NONE && r >= RUN_CHECK_CYCLES && r < run_end;
+  endfunction
+
   // STATUS from the START access on. DONE, PASS, FAIL and ABORTED keep prev_status until run
   // cycle 3.
   function bit [31:0] status_at(longint cycle);
     int r = run_cycle(cycle);
     bit [31:0] status = '0;
-    status[STAT_TM_ACTIVE] = 1;
-    status[STAT_TM_READY]  = 1;
+    status[STAT_TM_ACTIVE] = tm_ready;
+    status[STAT_TM_READY]  = tm_ready;
     status[STAT_CHECKING]  = checking(cycle);
     if (start_error != ERR_NONE || r < RUN_CHECK_CYCLES) begin
       status[STAT_ABORTED:STAT_DONE] = prev_status[STAT_ABORTED:STAT_DONE];
@@ -223,6 +254,132 @@ class pl_tb_model;
     status[STAT_BUSY] = 1;
     status[STAT_APPLY_PENDING] = apply_pending(cycle);
     return status;
+  endfunction
+
+  // STATUS bits the specification fixes in this cycle. It does not say whether a START refused
+  // with START_BUSY raises CHECKING, and the last run's DONE to ABORTED are unknown to a model
+  // that was not told them.
+  function bit [31:0] status_care(longint cycle);
+    bit [31:0] care = '1;
+    if (!prev_known && (start_error != ERR_NONE || run_cycle(cycle) < int'(RUN_CHECK_CYCLES)))
+      care[STAT_ABORTED:STAT_DONE] = '0;
+    foreach (busy_start_cycles[i]) begin
+      if (cycle > busy_start_cycles[i] && cycle <= busy_start_cycles[i] + RUN_CHECK_CYCLES)
+        care[STAT_CHECKING] = 1'b0;
+    end
+    return care;
+  endfunction
+
+  // PATTERN counts a capture event once its window is over, and at the latest once the next load
+  // starts (or BUSY clears after an abort). The specification gives no cycle between the two,
+  // nor the cycle in run cycles 0 to 2 in which the last run's count clears.
+  function bit pattern_fits(longint cycle, bit [31:0] value, output string expected);
+    int r = run_cycle(cycle);
+    int unsigned low = 0;
+    int unsigned high = 0;
+    if (start_error != ERR_NONE || r < 0) begin
+      expected = prev_known ? $sformatf("%0d", prev_pattern) : "the last run's count";
+      return !prev_known || value == prev_pattern;
+    end
+    if (r < int'(RUN_CHECK_CYCLES)) begin
+      expected = prev_known ? $sformatf("0 or %0d", prev_pattern) : "0 or the last run's count";
+      return value == 0 || !prev_known || value == prev_pattern;
+    end
+    if (r >= run_end) begin
+      expected = $sformatf("%0d", pattern_end);
+      return value == pattern_end;
+    end
+    foreach (events[i]) begin
+      int over = events[i].window_start + int'(events[i].window);
+      int ends = events[i].next_load;
+      if (aborted && events[i].commit > run_cycle(abort_act)) continue;
+      if (aborted && ends > run_end) ends = run_end;
+      if (over <= r) high++;
+      if (ends <= r) low++;
+    end
+    expected = (low == high) ? $sformatf("%0d", low) : $sformatf("%0d to %0d", low, high);
+    return value >= low && value <= high;
+  endfunction
+
+  // Live MISR read in this cycle: every compacted strobe up to three cycles before it, and 0
+  // from the cycle after an interval signature until the next strobe. Returns 0 where the model
+  // cannot know it (the last run's value before run cycle 3).
+  function bit misr_at(longint cycle, output bit [63:0] value, output bit [63:0] unknown);
+    int r = run_cycle(cycle);
+    value   = '0;
+    unknown = '0;
+    if (start_error != ERR_NONE || r < int'(RUN_CHECK_CYCLES)) return 0;
+    foreach (strobes[j]) begin
+      bit restarted;
+      if (!strobes[j].compact) continue;
+      if (strobes[j].cycle + 3 > cycle) break;
+      restarted = strobes[j].close && cycle > strobes[j].cycle + longint'(SIG_LATENCY);
+      value = restarted ? '0 : strobes[j].misr;
+      unknown = restarted ? '0 : strobes[j].misr_x;
+    end
+    return 1;
+  endfunction
+
+  // SIG read in this cycle, which shows a signature from the cycle after its strobe
+  function bit sig_at(longint cycle, output bit [63:0] value, output bit [63:0] unknown);
+    bit known = prev_known;
+    value   = prev_sig;
+    unknown = '0;
+    if (start_error != ERR_NONE) return known;
+    foreach (sigs[i]) begin
+      if (sigs[i].cycle + 1 > cycle) continue;
+      value = sigs[i].value;
+      unknown = sigs[i].value_x;
+      known = 1;
+    end
+    return known;
+  endfunction
+
+  // ERROR and IRQ_STATUS.ERROR read in this cycle, every outcome the specification allows
+  function void error_at(longint cycle, ref err_code_e codes[$], ref bit irqs[$]);
+    errors.read(cycle, codes, irqs);
+  endfunction
+
+  // The refused requests of the run, its own START among them
+  protected function void build_errors();
+    longint last = start_cycle;
+    err_code_e codes[$];
+    bit irqs[$];
+    errors.clear();
+    if (start_error != ERR_NONE) begin
+      pl_tb_refusal_e kind = REFUSE_START_CHECK;
+      if (start_error == ERR_START_BUSY) kind = REFUSE_START_BUSY;
+      else if (start_error == ERR_START_NO_TM) kind = REFUSE_START_NO_TM;
+      errors.add(kind, start_cycle, start_error);
+    end
+    foreach (applies[i]) begin
+      if (applies[i].error == ERR_NONE) continue;
+      errors.add((applies[i].error == ERR_APPLY_PENDING) ? REFUSE_APPLY_PENDING :
+                     REFUSE_APPLY_CHECK, applies[i].cycle, applies[i].error);
+      if (applies[i].cycle > last) last = applies[i].cycle;
+    end
+    foreach (busy_start_cycles[i]) begin
+      longint c = busy_start_cycles[i];
+      if (!busy(c) && !checking(c))
+        $fatal(1, "model: START in cycle %0d would begin a new run, which is not modelled", c);
+      errors.add(REFUSE_START_BUSY, c, ERR_START_BUSY);
+      if (c > last) last = c;
+    end
+    foreach (staged_write_cycles[i]) begin
+      longint c = staged_write_cycles[i];
+      if (staged_locked(c)) errors.add(REFUSE_CFG_LOCKED, c, ERR_CFG_LOCKED);
+      if (c > last) last = c;
+    end
+    foreach (error_clear_cycles[i]) begin
+      errors.add_clear(error_clear_cycles[i]);
+      if (error_clear_cycles[i] > last) last = error_clear_cycles[i];
+    end
+
+    // Outcome once every refusal has been latched
+    errors.read(last + 16, codes, irqs);
+    error_end = codes[0];
+    error_end_exact = codes.size() == 1;
+    irq_status_end[IRQ_ERROR] = irqs[0];
   endfunction
 
   //--------------------------------------------------------------------------------------------
@@ -242,8 +399,7 @@ class pl_tb_model;
           run, cfgs[0], hold_latch_en, decomp_en, mask_en, 0, cfgs[0].mode
       );
     if (start_error != ERR_NONE) begin
-      error_end = start_error;
-      irq_status_end[IRQ_ERROR] = 1;
+      build_errors();
       return;
     end
 
@@ -255,6 +411,7 @@ class pl_tb_model;
     responses();
     compact();
     finish();
+    build_errors();
   endfunction
 
   protected function void clear();
@@ -361,7 +518,10 @@ class pl_tb_model;
                                       applies[i].static_mask, mask_en);
     applies[i].error =
         pl_tb_model_cfg::check(run, pat, hold_latch_en, decomp_en, mask_en, 1, cfgs[0].mode);
-    if (applies[i].error != ERR_NONE) return 0;
+    if (applies[i].error != ERR_NONE) begin
+      if (ra + 2 > pending_until) pending_until = ra + 2;
+      return 0;
+    end
     applies[i].pending_from = abs_cycle(ra + 3);
     if (boundary < 0) begin
       pending_until = 1 << 30;
@@ -630,7 +790,7 @@ class pl_tb_model;
         applies[i].pending_clear = -1;
       end else if (applies[i].pending_from >= 0 && (applies[i].copy_cycle < 0 || run_cycle(
               applies[i].copy_cycle
-          ) >= cut)) begin
+          ) >= x)) begin
         applies[i].copy_cycle = -1;
         applies[i].pending_clear = abs_cycle(run_end);
       end
@@ -1014,12 +1174,6 @@ class pl_tb_model;
     irq_status_end[IRQ_DONE] = done_end;
     irq_status_end[IRQ_ABORTED] = aborted;
     irq_status_end[IRQ_INTERVAL] = sigs.size() > 0;
-    foreach (applies[i]) begin
-      if (applies[i].error != ERR_NONE) begin
-        irq_status_end[IRQ_ERROR] = 1;
-        error_end = applies[i].error;
-      end
-    end
   endfunction
 
 endclass

@@ -120,3 +120,20 @@ typedef struct {
   longint cycle;
   int     settle;
 } pl_tb_tm_switch_t;
+
+// Kinds of refused request, each with its own latch latency
+typedef enum int {
+  REFUSE_CFG_LOCKED,
+  REFUSE_START_BUSY,
+  REFUSE_START_NO_TM,
+  REFUSE_APPLY_PENDING,
+  REFUSE_START_CHECK,
+  REFUSE_APPLY_CHECK
+} pl_tb_refusal_e;
+
+// One refused request at the access cycle of its write
+typedef struct {
+  pl_tb_refusal_e kind;
+  longint         access;
+  err_code_e      code;
+} pl_tb_refusal_t;

@@ -543,6 +543,113 @@ module tb_model;
     expect_eq("APPLY irq", m.irq_status_end[IRQ_ERROR], 1);
   endtask
 
+  // PATTERN and the live MISR read in the middle of the LOC run of test_loc_timeline
+  task automatic test_live_reads();
+    pl_tb_model m = small_run(
+        mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 5, 2, 1
+    );
+    string expected;
+    bit [63:0] value;
+    bit [63:0] unknown;
+    m.predict();
+
+    // Windows end in run cycles 20 and 33, the next loads start in 21 and 34
+    expect_eq("PATTERN before the first window ends", m.pattern_fits(m.abs_cycle(19), 0, expected),
+              1);
+    expect_eq("PATTERN early at 19", m.pattern_fits(m.abs_cycle(19), 1, expected), 0);
+    expect_eq("PATTERN 0 after the window", m.pattern_fits(m.abs_cycle(20), 0, expected), 1);
+    expect_eq("PATTERN 1 after the window", m.pattern_fits(m.abs_cycle(20), 1, expected), 1);
+    expect_eq("PATTERN late at 21", m.pattern_fits(m.abs_cycle(21), 0, expected), 0);
+    expect_eq("PATTERN 1 in the second load", m.pattern_fits(m.abs_cycle(30), 1, expected), 1);
+    expect_eq("PATTERN 2 in the final unload", m.pattern_fits(m.abs_cycle(34), 2, expected), 1);
+    expect_eq("PATTERN at the end", m.pattern_fits(m.end_cycle, 2, expected), 1);
+    expect_eq("PATTERN over the count", m.pattern_fits(m.end_cycle, 3, expected), 0);
+    m.prev_known = 1;
+    m.prev_pattern = 7;
+    expect_eq("PATTERN of the last run in the check", m.pattern_fits(m.abs_cycle(1), 7, expected), 1);
+    expect_eq("PATTERN cleared in the check", m.pattern_fits(m.abs_cycle(1), 0, expected), 1);
+    expect_eq("PATTERN of the last run after the check", m.pattern_fits(m.abs_cycle(3), 7, expected
+              ), 0);
+
+    // The first compacted strobe is in run cycle 21 and the interval closes with the one in 29
+    void'(m.misr_at(m.abs_cycle(23), value, unknown));
+    expect_eq("MISR before the first strobe", value, 0);
+    void'(m.misr_at(m.abs_cycle(24), value, unknown));
+    expect_eq("MISR after the first strobe", value, m.strobes[5].misr);
+    void'(m.misr_at(m.abs_cycle(32), value, unknown));
+    expect_eq("MISR with the closing strobe", value, m.sigs[0].value);
+    void'(m.misr_at(m.abs_cycle(33), value, unknown));
+    expect_eq("MISR after the signature", value, 0);
+    void'(m.misr_at(m.abs_cycle(37), value, unknown));
+    expect_eq("MISR in the final unload", value, m.strobes[10].misr);
+    void'(m.sig_at(m.abs_cycle(32), value, unknown));
+    expect_eq("SIG in the cycle of the signature", value, 0);
+    void'(m.sig_at(m.abs_cycle(33), value, unknown));
+    expect_eq("SIG after the signature", value, m.sigs[0].value);
+  endtask
+
+  // Two refusals in one cycle: a check result before START_BUSY, and both before CFG_LOCKED
+  task automatic test_error_order();
+    pl_tb_model m;
+    err_code_e codes[$];
+    bit irqs[$];
+
+    for (int offset = 2; offset <= 3; offset++) begin
+      m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
+      m.errors.latency[REFUSE_START_CHECK] = 4;
+      m.errors.latency[REFUSE_START_BUSY] = 2;
+      m.add_start(m.start_cycle + offset);
+      m.predict();
+      expect_eq($sformatf("START refused by its check, START at +%0d", offset), m.error_end,
+                (offset == 2) ? ERR_DIVIDER : ERR_START_BUSY);
+      expect_eq("the order is known", m.error_end_exact, 1);
+    end
+
+    // Without the latencies both orders are possible
+    m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
+    m.add_start(m.start_cycle + 2);
+    m.predict();
+    m.error_at(m.start_cycle + 20, codes, irqs);
+    expect_eq("both orders open", codes.size(), 2);
+
+    // A locked write in the check meets the result and loses
+    m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
+    m.errors.latency[REFUSE_START_CHECK] = 4;
+    m.add_staged_write(m.start_cycle + 3);
+    m.add_staged_write(m.start_cycle + 5);
+    m.predict();
+    expect_eq("staged write locked in run cycle 2", m.staged_locked(m.start_cycle + 3), 1);
+    expect_eq("staged write open after a refused START", m.staged_locked(m.start_cycle + 5), 0);
+    m.error_at(m.start_cycle + 3, codes, irqs);
+    expect_eq("ERROR before the meeting", codes[0], ERR_NONE);
+    m.error_at(m.start_cycle + 4, codes, irqs);
+    expect_eq("ERROR at the meeting", codes[0], ERR_DIVIDER);
+    expect_eq("IRQ at the meeting", irqs[0], 1);
+
+    // A clear in the cycle the refusal is latched leaves both set
+    for (int offset = 3; offset <= 4; offset++) begin
+      m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
+      m.errors.latency[REFUSE_START_CHECK] = 4;
+      m.add_error_clear(m.start_cycle + offset);
+      m.predict();
+      expect_eq($sformatf("ERROR with a clear at +%0d", offset), m.error_end,
+                (offset == 3) ? ERR_DIVIDER : ERR_NONE);
+      expect_eq($sformatf("IRQ with a clear at +%0d", offset), m.irq_status_end[IRQ_ERROR],
+                offset == 3);
+    end
+
+    // A second APPLY while the first is still being checked
+    m = small_run(mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 4, 3, 1);
+    m.add_apply(m.abs_cycle(5), mode_word(MODE_LOS, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
+    m.add_apply(m.abs_cycle(7), mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
+    m.errors.latency[REFUSE_APPLY_CHECK] = 4;
+    m.errors.latency[REFUSE_APPLY_PENDING] = 2;
+    m.predict();
+    expect_eq("APPLY of another launch mode", m.applies[0].error, ERR_MODE_INVALID);
+    expect_eq("APPLY in its check", m.applies[1].error, ERR_APPLY_PENDING);
+    expect_eq("check result kept", m.error_end, ERR_MODE_INVALID);
+  endtask
+
   // Top-up: channel seeds and data beats reach the generator as the Stimulus rules say
   task automatic test_topup();
     cycle_source source = new();
@@ -821,6 +928,8 @@ module tb_model;
     test_abort();
     test_abort_modes();
     test_apply();
+    test_live_reads();
+    test_error_order();
     test_topup();
     test_chains();
     test_masks();
