@@ -222,10 +222,30 @@ class pl_tb_model;
     if (start_error != ERR_NONE) return 0;
     foreach (applies[i]) begin
       int ra = run_cycle(applies[i].cycle);
-      if (ra < RUN_CHECK_CYCLES || ra >= run_end) continue;
+      if (ra < RUN_CHECK_CYCLES || ra >= run_end || applies[i].error == ERR_APPLY_PENDING) continue;
       if (cycle == applies[i].cycle + 1 || cycle == applies[i].cycle + 2) return 1;
     end
     return 0;
+  endfunction
+
+  // Cycles in which the specification leaves CHECKING open: after a START refused with
+  // START_BUSY and after an APPLY refused with APPLY_PENDING, which are ignored but whose check
+  // may still raise it
+  function bit check_open(longint cycle);
+    foreach (busy_start_cycles[i]) begin
+      if (cycle > busy_start_cycles[i] && cycle <= busy_start_cycles[i] + RUN_CHECK_CYCLES)
+        return 1;
+    end
+    foreach (applies[i]) begin
+      if (applies[i].error != ERR_APPLY_PENDING) continue;
+      if (cycle == applies[i].cycle + 1 || cycle == applies[i].cycle + 2) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A staged write whose lock the specification leaves open
+  function bit staged_lock_open(longint cycle);
+    return !staged_locked(cycle) && check_open(cycle);
   endfunction
 
   // A staged register write in this access cycle gets PSLVERR and CFG_LOCKED
@@ -256,17 +276,13 @@ class pl_tb_model;
     return status;
   endfunction
 
-  // STATUS bits the specification fixes in this cycle. It does not say whether a START refused
-  // with START_BUSY raises CHECKING, and the last run's DONE to ABORTED are unknown to a model
-  // that was not told them.
+  // STATUS bits the specification fixes in this cycle. The last run's DONE to ABORTED are
+  // unknown to a model that was not told them.
   function bit [31:0] status_care(longint cycle);
     bit [31:0] care = '1;
     if (!prev_known && (start_error != ERR_NONE || run_cycle(cycle) < int'(RUN_CHECK_CYCLES)))
       care[STAT_ABORTED:STAT_DONE] = '0;
-    foreach (busy_start_cycles[i]) begin
-      if (cycle > busy_start_cycles[i] && cycle <= busy_start_cycles[i] + RUN_CHECK_CYCLES)
-        care[STAT_CHECKING] = 1'b0;
-    end
+    if (check_open(cycle)) care[STAT_CHECKING] = 1'b0;
     return care;
   endfunction
 
@@ -368,6 +384,7 @@ class pl_tb_model;
     foreach (staged_write_cycles[i]) begin
       longint c = staged_write_cycles[i];
       if (staged_locked(c)) errors.add(REFUSE_CFG_LOCKED, c, ERR_CFG_LOCKED);
+      else if (staged_lock_open(c)) errors.add(REFUSE_CFG_LOCKED, c, ERR_CFG_LOCKED, 1);
       if (c > last) last = c;
     end
     foreach (error_clear_cycles[i]) begin

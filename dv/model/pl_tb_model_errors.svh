@@ -21,8 +21,9 @@ class pl_tb_model_errors;
     unordered = 1'b0;
   endfunction
 
-  function void add(pl_tb_refusal_e kind, longint access, err_code_e code);
-    refusals.push_back('{kind, access, code});
+  // An optional refusal is one the specification neither requires nor excludes
+  function void add(pl_tb_refusal_e kind, longint access, err_code_e code, bit optional = 0);
+    refusals.push_back('{kind, access, code, optional});
   endfunction
 
   // A write of 1 to IRQ_STATUS.ERROR
@@ -61,16 +62,18 @@ class pl_tb_model_errors;
     end
   endfunction
 
-  // ERROR and IRQ_STATUS.ERROR read in one cycle, every outcome the latency bounds allow. A
-  // single outcome in each queue means the read is predicted exactly.
+  // ERROR and IRQ_STATUS.ERROR read in one cycle, every outcome the latency bounds and the
+  // optional refusals allow. A single outcome in each queue means the read is predicted exactly.
   function void read(longint cycle, ref err_code_e codes[$], ref bit irqs[$]);
     pl_tb_refusal_e open[$];
     int low[$];
     int high[$];
     int pick[$];
     int chosen[int];
+    int optional[$];
     codes.delete();
     irqs.delete();
+    foreach (refusals[i]) if (refusals[i].optional) optional.push_back(i);
 
     foreach (refusals[i]) begin
       pl_tb_refusal_e kind = refusals[i].kind;
@@ -86,15 +89,19 @@ class pl_tb_model_errors;
       pick.push_back(lo);
     end
 
-    // Every combination of latencies
+    // Every combination of latencies, with and without each optional refusal
     forever begin
-      err_code_e found[$];
-      bit irq;
       int k;
       foreach (open[i]) chosen[int'(open[i])] = pick[i];
-      read_with(cycle, chosen, found, irq);
-      foreach (found[i]) if (!has_code(codes, found[i])) codes.push_back(found[i]);
-      if (!has_bit(irqs, irq)) irqs.push_back(irq);
+      for (int unsigned present = 0; present < (1 << optional.size()); present++) begin
+        err_code_e found[$];
+        bit irq;
+        bit skip[int];
+        foreach (optional[i]) if (!present[i]) skip[optional[i]] = 1'b1;
+        read_with(cycle, chosen, skip, found, irq);
+        foreach (found[i]) if (!has_code(codes, found[i])) codes.push_back(found[i]);
+        if (!has_bit(irqs, irq)) irqs.push_back(irq);
+      end
       for (k = 0; k < open.size(); k++) begin
         if (pick[k] < high[k]) begin
           pick[k]++;
@@ -118,12 +125,14 @@ class pl_tb_model_errors;
 
   // One latency per kind. A clear takes effect the cycle after its access unless a refusal
   // shows in that same cycle, in which case the bit stays set and ERROR takes the new code.
-  protected function void read_with(longint cycle, int chosen[int],
+  protected function void read_with(longint cycle, int chosen[int], bit skip[int],
                                     ref err_code_e codes[$], output bit irq);
     longint events[$];
     codes = '{error_before};
     irq   = irq_before;
-    foreach (refusals[i]) events.push_back(refusals[i].access + chosen[int'(refusals[i].kind)]);
+    foreach (refusals[i]) begin
+      if (!skip.exists(i)) events.push_back(refusals[i].access + chosen[int'(refusals[i].kind)]);
+    end
     foreach (clears[i]) events.push_back(clears[i] + 1);
     events.sort();
 
@@ -141,7 +150,7 @@ class pl_tb_model_errors;
       end
       foreach (refusals[i]) begin
         int r = rank(refusals[i].kind);
-        if (refusals[i].access + chosen[int'(refusals[i].kind)] != v) continue;
+        if (skip.exists(i) || refusals[i].access + chosen[int'(refusals[i].kind)] != v) continue;
         if (r > best) begin
           best = r;
           winners = '{refusals[i].code};

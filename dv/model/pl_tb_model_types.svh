@@ -136,4 +136,5 @@ typedef struct {
   pl_tb_refusal_e kind;
   longint         access;
   err_code_e      code;
+  bit             optional;
 } pl_tb_refusal_t;

@@ -74,6 +74,56 @@ class pl_tb_apb_driver;
     idle_bus();
   endtask
 
+  // Transfers with their access phases in the planned cycles, at least two apart, so that two
+  // requests can meet closer than separate transfers allow. Each item returns its read data and
+  // PSLVERR.
+  task automatic burst(ref pl_tb_apb_access_t items[$]);
+    if (items.size() == 0) return;
+    if (probe.cycle + 1 >= items[0].cycle)
+      $fatal(1, "APB burst planned for cycle %0d, now %0d", items[0].cycle, probe.cycle);
+    while (probe.cycle + 2 < items[0].cycle) next_cycle();
+    foreach (items[i]) begin
+      if (i > 0 && items[i].cycle < items[i-1].cycle + 2)
+        $fatal(1, "APB burst accesses in cycles %0d and %0d", items[i-1].cycle, items[i].cycle);
+
+      // Setup
+      next_cycle();
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = items[i].write;
+      vif.paddr = items[i].addr;
+      vif.pwdata = items[i].write ? items[i].data : 32'($urandom);
+      vif.pstrb = items[i].write ? 4'hf : 4'h0;
+      vif.pprot = 3'($urandom);
+
+      // Access
+      next_cycle();
+      vif.penable = 1'b1;
+      @(negedge vif.clk);
+      if (!vif.pready || probe.cycle != items[i].cycle)
+        $fatal(1, "APB burst access planned for cycle %0d, in cycle %0d with PREADY %0d",
+               items[i].cycle, probe.cycle, vif.pready);
+      if (!items[i].write) items[i].data = vif.prdata;
+      items[i].slverr = vif.pslverr;
+      log.push_back(items[i]);
+
+      // Idle until the next setup
+      if (i + 1 < items.size() && items[i+1].cycle == items[i].cycle + 2) continue;
+      next_cycle();
+      idle_bus();
+      if (i + 1 < items.size()) while (probe.cycle + 2 < items[i+1].cycle) next_cycle();
+    end
+  endtask
+
+  // Whether an access phase was logged in this cycle
+  function bit access_at(longint unsigned cycle);
+    for (int i = log.size() - 1; i >= 0; i--) begin
+      if (log[i].cycle == cycle) return 1'b1;
+      if (log[i].cycle < cycle) return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic write(input bit [11:0] addr, input bit [31:0] data, output bit slverr,
                        output longint unsigned access_cycle, input longint unsigned at = 0);
     bit [31:0] unused;

@@ -1,5 +1,12 @@
 // Testbench environment: drivers, monitor, scoreboard and the common run steps
 
+// A read through the TDR, with the i_clk cycle of its take
+typedef struct {
+  longint unsigned take;
+  bit [11:0]       addr;
+  bit [31:0]       data;
+} pl_tb_tdr_read_t;
+
 typedef struct {
   longint unsigned cycle;
   bit [31:0]       cfg_mode;
@@ -32,6 +39,9 @@ class pl_tb_env;
   bit [31:0] irq_enable = '0;
   bit [63:0] last_sig = '0;
   bit [4:0] last_interval = '0;
+  bit [31:0] last_status = '0;
+  bit [31:0] last_pattern = '0;
+  pl_tb_tdr_read_t tdr_reads[$];
   bit [63:0] checkpoint[CHECKPOINT_DEPTH];
   bit checkpoint_written[CHECKPOINT_DEPTH];
 
@@ -122,6 +132,8 @@ class pl_tb_env;
     active_settle = 0;
     last_sig = '0;
     last_interval = '0;
+    last_status = '0;
+    last_pattern = '0;
     probe.tm_on = 1'b0;
     probe.abort_seen = 1'b1;
 
@@ -315,6 +327,10 @@ class pl_tb_env;
     model.static_mask = cfg.static_mask;
     foreach (checkpoint[k]) model.checkpoint[k] = checkpoint[k];
     model.tm_ready = test_mode;
+    model.prev_known = 1'b1;
+    model.prev_status = last_status;
+    model.prev_pattern = last_pattern;
+    model.prev_sig = last_sig;
     model.chan = chan_source;
     model.demo_mode = demo_masked ? DEMO_UNKNOWN : DEMO_ORACLE;
     return model;
@@ -349,7 +365,8 @@ class pl_tb_env;
   // has ended and everything the model predicts has been compared
   task automatic run(pl_tb_model model, pl_tb_cfg cfg, pl_tb_apply_req_t applies[$] = {},
                      longint unsigned aborts[$] = {}, int skip_sig = -1, bit mid_run_reads = 1'b1,
-                     bit x_run = 1'b0, longint unsigned busy_starts[$] = {});
+                     bit x_run = 1'b0, longint unsigned busy_starts[$] = {},
+                     pl_tb_apb_access_t plan[$] = {});
     longint unsigned a = model.start_cycle;
     longint unsigned last;
     bit slverr;
@@ -360,6 +377,7 @@ class pl_tb_env;
       model.add_apply(applies[i].cycle, applies[i].cfg_mode, applies[i].cfg_domain,
                       applies[i].static_mask);
     foreach (aborts[i]) model.add_abort(aborts[i]);
+    foreach (busy_starts[i]) model.add_start(busy_starts[i]);
     model.predict();
 
     // The checkers follow the staged fields even when a START should be refused
@@ -403,9 +421,11 @@ class pl_tb_env;
           pl_tb_report::check(!slverr, "START while busy got PSLVERR");
         end
       end
+      apb.burst(plan);
     join_none
 
-    if (mid_run_reads && applies.size() == 0 && aborts.size() == 0 && busy_starts.size() == 0) begin
+    if (mid_run_reads && applies.size() == 0 && aborts.size() == 0 && busy_starts.size() == 0 &&
+        plan.size() == 0) begin
       longint unsigned when = a + 8 + $urandom_range(int'(model.end_cycle - a - 20), 0);
       if (when + 4 < model.end_cycle) begin
         bit [31:0] hi;
@@ -431,8 +451,100 @@ class pl_tb_env;
     scoreboard.compare_strobes(model, monitor, last);
     scoreboard.compare_sigs(model, monitor, skip_sig);
     scoreboard.compare_status(model, monitor, last, x_run);
-    if (!x_run) check_end_registers(model, busy_starts.size() != 0);
+    check_reads('{model}, a + 1, last);
+    if (!x_run) check_end_registers(model);
   endtask
+
+  // Cycles in which a TDR request taken in this cycle can be served: two from the synchronizer,
+  // one later for a checkpoint read, and each one later again where APB has an access phase
+  function void tdr_serve(longint unsigned take, bit [11:0] addr, ref longint unsigned cycles[$]);
+    longint unsigned first = take + 3 + ((addr >= REG_CHECKPOINT0) ? 1 : 0);
+    cycles.delete();
+    for (longint unsigned s = first; s <= first + 1; s++) begin
+      longint unsigned served = apb.access_at(s) ? s + 1 : s;
+      if (cycles.size() == 0 || cycles[cycles.size()-1] != served) cycles.push_back(served);
+    end
+  endfunction
+
+  // A STATUS or PATTERN read against the model in one of the given cycles
+  function bit read_fits(pl_tb_model model, bit [11:0] addr, longint unsigned cycles[$],
+                         bit [31:0] value, output string expected);
+    expected = "";
+    foreach (cycles[i]) begin
+      string one;
+      bit ok;
+      if (addr == REG_STATUS) begin
+        bit [31:0] want = model.status_at(cycles[i]);
+        bit [31:0] care = model.status_care(cycles[i]);
+        ok  = ((value ^ want) & care) == 0;
+        one = (care == '1) ? $sformatf("%h", want) : $sformatf("%h (bits %h)", want, care);
+      end else begin
+        ok = model.pattern_fits(cycles[i], value, one);
+      end
+      if (ok) return 1'b1;
+      expected = {expected, (i == 0) ? "" : " or ", one, $sformatf(" in cycle %0d", cycles[i])};
+    end
+    return 1'b0;
+  endfunction
+
+  // Every STATUS and PATTERN read through either port in cycles first to last
+  function int unsigned read_misses(pl_tb_model model, longint unsigned first,
+                                    longint unsigned last, bit report);
+    int unsigned misses = 0;
+    foreach (apb.log[i]) begin
+      pl_tb_apb_access_t access = apb.log[i];
+      longint unsigned cycles[$];
+      string expected;
+      if (access.write || access.slverr || access.cycle < first || access.cycle > last) continue;
+      if (access.addr != REG_STATUS && access.addr != REG_PATTERN) continue;
+      cycles = '{access.cycle};
+      if (report) pl_tb_report::checks++;
+      if (read_fits(model, access.addr, cycles, access.data, expected)) continue;
+      misses++;
+      if (report)
+        scoreboard.mismatch("mid-run read", $sformatf(
+                            "APB read of %h in cycle %0d gave %h, expected %s",
+                            access.addr,
+                            access.cycle,
+                            access.data,
+                            expected
+                            ));
+    end
+    foreach (tdr_reads[i]) begin
+      longint unsigned cycles[$];
+      string expected;
+      if (tdr_reads[i].addr != REG_STATUS && tdr_reads[i].addr != REG_PATTERN) continue;
+      tdr_serve(tdr_reads[i].take, tdr_reads[i].addr, cycles);
+      if (cycles[0] < first || cycles[cycles.size()-1] > last) continue;
+      if (report) pl_tb_report::checks++;
+      if (read_fits(model, tdr_reads[i].addr, cycles, tdr_reads[i].data, expected)) continue;
+      misses++;
+      if (report)
+        scoreboard.mismatch("mid-run read", $sformatf(
+                            "TDR read of %h taken in cycle %0d gave %h, expected %s",
+                            tdr_reads[i].addr,
+                            tdr_reads[i].take,
+                            tdr_reads[i].data,
+                            expected
+                            ));
+    end
+    return misses;
+  endfunction
+
+  // The reads are checked against the model that fits best, where a TDR request left the
+  // cycle of a request open between several models
+  function void check_reads(pl_tb_model models[$], longint unsigned first, longint unsigned last);
+    int best = 0;
+    int unsigned fewest = 0;
+    foreach (models[m]) begin
+      int unsigned misses = read_misses(models[m], first, last, 1'b0);
+      if (m == 0 || misses < fewest) begin
+        fewest = misses;
+        best = m;
+      end
+    end
+    void'(read_misses(models[best], first, last, 1'b1));
+  endfunction
 
   function int unsigned settle_of(bit [31:0] mode_word);
     int unsigned se = mode_word[SE_SETTLE_LSB+:3];
@@ -450,9 +562,13 @@ class pl_tb_env;
 
   // SIG and the last interval index of RESULT carry over from the previous run until this run
   // gives a signature, which the model cannot know
-  task automatic check_end_registers(pl_tb_model model, bit error_expected = 1'b0);
+  task automatic check_end_registers(pl_tb_model model);
     bit [31:0] word;
     bit [63:0] wide;
+    bit slverr;
+    longint unsigned access;
+    err_code_e codes[$];
+    bit irqs[$];
     bit [31:0] result_end = model.result_end;
     bit [63:0] sig_end = model.sig_end;
     if (!model.sig_end_valid) begin
@@ -461,6 +577,8 @@ class pl_tb_env;
     end
     last_interval = result_end[RES_INTERVAL_LSB+:5];
     last_sig = sig_end;
+    last_status = model.status_end;
+    last_pattern = model.pattern_end;
     apb.read_ok(REG_STATUS, word);
     pl_tb_report::check(word == model.status_end, $sformatf(
                         "STATUS expected %h seen %h", model.status_end, word));
@@ -478,14 +596,32 @@ class pl_tb_env;
     apb.read64(REG_MISR_LO, wide);
     pl_tb_report::check(wide == model.misr_end, $sformatf(
                         "MISR expected %h seen %h", model.misr_end, wide));
-    apb.read_ok(REG_IRQ_STATUS, word);
-    pl_tb_report::check(word == (32'(model.irq_status_end) | (32'(error_expected) << IRQ_ERROR)),
-                        $sformatf("IRQ_STATUS expected %h seen %h", model.irq_status_end, word));
+    apb.read(REG_ERROR, word, slverr, access);
+    model.error_at(access, codes, irqs);
+    pl_tb_report::check(code_in(word, codes), $sformatf(
+                        "ERROR expected %s seen %h", codes_text(codes), word));
+    apb.read(REG_IRQ_STATUS, word, slverr, access);
+    model.error_at(access, codes, irqs);
+    pl_tb_report::check(
+        irqs.size() != 1 || word == (32'(model.irq_status_end) & ~(32'h1 << IRQ_ERROR) |
+                                     32'(irqs[0]) << IRQ_ERROR), $sformatf(
+        "IRQ_STATUS expected %h with ERROR %0d, seen %h", model.irq_status_end, irqs[0], word));
     @(negedge probe.clk);
     pl_tb_report::check(
         probe.irq == ((word & irq_enable) != 0), $sformatf(
         "o_irq %0d with IRQ_STATUS %h and IRQ_ENABLE %h", probe.irq, word, irq_enable));
   endtask
+
+  static function bit code_in(bit [31:0] word, err_code_e codes[$]);
+    foreach (codes[i]) if (word == 32'(codes[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static function string codes_text(err_code_e codes[$]);
+    string text = "";
+    foreach (codes[i]) text = {text, (i == 0) ? "" : " or ", $sformatf("%h", codes[i])};
+    return text;
+  endfunction
 
   // A refused START: error code by a + 5, no run, counters untouched
   task automatic check_refused_start(pl_tb_model model, longint unsigned a);

@@ -17,6 +17,10 @@ class pl_tb_scoreboard;
     else pl_tb_report::checks++;
   endfunction
 
+  function void mismatch(string kind, string message);
+    miss(kind, message);
+  endfunction
+
   local function void same4(string kind, longint unsigned cycle, bit [3:0] expected,
                             bit [3:0] seen);
     pl_tb_report::checks++;

@@ -50,6 +50,7 @@ class pl_tb_tests;
       "accept_all": accept_all();
       "errors": errors();
       "busy_requests": busy_requests();
+      "errors_meet": errors_meet();
       "reset_traffic": reset_traffic();
       "r1_interval": r1_interval();
       "r1_apply_x": r1_apply_x();
@@ -75,6 +76,7 @@ class pl_tb_tests;
   `include "pl_tb_tests_corner.svh"
   `include "pl_tb_tests_channel.svh"
   `include "pl_tb_tests_tdr.svh"
+  `include "pl_tb_tests_errors.svh"
 
   task automatic loc_smoke();
     pl_tb_cfg   cfg = env.new_cfg();
@@ -475,6 +477,7 @@ class pl_tb_tests;
             "staged write in run cycle %0d without PSLVERR", access - model.start_cycle - 1));
       end
     join_none
+    model.add_staged_write(model.start_cycle + 3);
     env.run(model, cfg, .busy_starts(starts), .mid_run_reads(1'b0));
     env.apb.read_ok(REG_ERROR, word);
     pl_tb_report::check(word == ERR_START_BUSY, $sformatf("ERROR %h after START while busy", word));

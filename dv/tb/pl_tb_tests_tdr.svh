@@ -18,14 +18,22 @@ endtask
 // Answer time of the specification, from the take to the answer on the TCK side
 localparam longint unsigned TDR_ANSWER_CYCLES = 6;
 
-// Calibrated take-to-access delay, or -1 before the first START through the register
-int tdr_delay = -1;
-
 // Shared with the gate sampler of the reset test
 bit tdr_sampling = 1'b0;
 int unsigned tdr_glitches = 0;
 
 // Accesses
+
+function bit tdr_in(longint unsigned cycle, longint unsigned cycles[$]);
+  foreach (cycles[i]) if (cycles[i] == cycle) return 1'b1;
+  return 1'b0;
+endfunction
+
+function string tdr_cycles_text(longint unsigned cycles[$]);
+  string text = "";
+  foreach (cycles[i]) text = {text, (i == 0) ? "" : " or ", $sformatf("%0d", cycles[i])};
+  return text;
+endfunction
 
 task automatic tdr_wait_ready();
   while (!env.tap.ready) env.next_cycle();
@@ -77,11 +85,14 @@ task automatic tdr_access(input bit [1:0] op, input bit [11:0] addr, input bit [
   int unsigned pause_cycles;
   int unsigned captures;
   bit tag = env.tap.tag;
+  int unsigned n = env.tap.takes.size();
   if (rti == 0) rti = tdr_rti();
   tdr_pause(pause_after, pause_cycles);
   if (release_at != 0) pause_after = -1;
   env.tap.request(op, addr, data, previous, rti, pause_after, pause_cycles, release_at);
   tdr_answer(1'b0, answer, captures);
+  if (op == TDR_READ && answer.done && !answer.error && env.tap.takes.size() > n)
+    env.tdr_reads.push_back('{env.tap.takes[n], addr, answer.rdata});
   pl_tb_report::check(
       answer.done && answer.tag == tag && answer.error == expect_error && !answer.overrun &&
           !answer.clk_reset && answer.zero == 0 && (op == TDR_READ || answer.rdata == 0),
@@ -214,9 +225,10 @@ function pl_tb_cfg tdr_apply_cfg(pl_tb_cfg cfg);
 endfunction
 
 // START through the TDR, optionally with an APPLY or an ABORT through it later in the run.
-// The START access cycle is not known in advance, so it is taken from CYCLES, which counts run
-// cycles from that access, and must lie within the answer time after the take. An ABORT in a
-// load is found the same way from the final CYCLES, which stops where BUSY clears.
+// The START access cycle is taken from CYCLES, which counts run cycles from that access, and
+// must be one of the serve cycles of its take. An ABORT in a load is found the same way from the
+// final CYCLES, which stops where BUSY clears. The APPLY is served in one of two cycles, so a
+// model of each is kept for the register reads.
 task automatic tdr_checked_run(input pl_tb_cfg cfg, output pl_tb_model model,
                                input int unsigned start_rti, input bit with_apply = 1'b0,
                                input bit with_abort = 1'b0, input bit config_by_tdr = 1'b1);
@@ -228,6 +240,9 @@ task automatic tdr_checked_run(input pl_tb_cfg cfg, output pl_tb_model model,
   longint unsigned apply_take = 0;
   longint unsigned abort_take = 0;
   longint unsigned last;
+  longint unsigned serve[$];
+  longint unsigned apply_cycles[$];
+  pl_tb_model models[$];
   bit [31:0] word;
   bit [63:0] wide;
   bit slverr;
@@ -266,10 +281,15 @@ task automatic tdr_checked_run(input pl_tb_cfg cfg, output pl_tb_model model,
       take = env.tap.takes[n];
       env.apb.read(REG_CYCLES_LO, word, slverr, access, take + 12);
       a = access - 1 - longint'(word);
-      pl_tb_report::check(
-          a >= take && a <= take + TDR_ANSWER_CYCLES, $sformatf(
-          "TDR START taken in cycle %0d reached the register file in cycle %0d", take, a));
-      if (tdr_delay < 0) tdr_delay = int'(a - take);
+      env.tdr_serve(take, REG_CTRL, serve);
+      pl_tb_report::check(tdr_in(a, serve), $sformatf(
+                          "TDR START taken in cycle %0d served in cycle %0d, expected %s",
+                          take,
+                          a,
+                          tdr_cycles_text(
+                              serve
+                          )
+                          ));
     end
   join
   pl_tb_report::info($sformatf("TDR START taken in cycle %0d, access in cycle %0d", take, a));
@@ -334,23 +354,38 @@ task automatic tdr_checked_run(input pl_tb_cfg cfg, output pl_tb_model model,
   // Until BUSY has cleared
   do env.apb.read_ok(REG_STATUS, word); while (word[STAT_BUSY] || word[STAT_CHECKING]);
 
-  model = env.new_model(cfg);
-  model.start_cycle = a;
-  if (with_apply && apply_take != 0)
-    model.add_apply(apply_take + longint'(tdr_delay), next.mode_word(), next.domain_word(),
-                    next.static_mask);
+  if (with_apply && apply_take != 0) env.tdr_serve(apply_take, REG_CTRL, apply_cycles);
+  else apply_cycles = '{0};
+  foreach (apply_cycles[i]) begin
+    pl_tb_model candidate = env.new_model(cfg);
+    candidate.start_cycle = a;
+    if (i > 0) begin
+      candidate.demo_mode = DEMO_UNKNOWN;
+      candidate.allow_unmasked_x = 1'b1;
+    end
+    if (apply_cycles[i] != 0)
+      candidate.add_apply(apply_cycles[i], next.mode_word(), next.domain_word(), next.static_mask);
+    models.push_back(candidate);
+  end
+  model = models[0];
   if (with_abort && abort_take != 0) begin
     longint unsigned x;
     longint unsigned abort_access;
     env.apb.read64(REG_CYCLES_LO, wide);
     x = a + 1 + wide - 1 - env.pipe_depth() - env.settle_of(cfg.mode_word());
     abort_access = x - 2;
-    pl_tb_report::check(
-        abort_access >= abort_take && abort_access <= abort_take + TDR_ANSWER_CYCLES, $sformatf(
-        "TDR ABORT taken in cycle %0d acts as written in cycle %0d", abort_take, abort_access));
-    model.add_abort(abort_access);
+    env.tdr_serve(abort_take, REG_CTRL, serve);
+    pl_tb_report::check(tdr_in(abort_access, serve), $sformatf(
+                        "TDR ABORT taken in cycle %0d acts as written in cycle %0d, expected %s",
+                        abort_take,
+                        abort_access,
+                        tdr_cycles_text(
+                            serve
+                        )
+                        ));
+    foreach (models[i]) models[i].add_abort(abort_access);
   end
-  model.predict();
+  foreach (models[i]) models[i].predict();
   if (with_abort) pl_tb_report::check(model.aborted, "the model did not take the TDR ABORT");
   if (with_apply)
     pl_tb_report::check(
@@ -368,6 +403,7 @@ task automatic tdr_checked_run(input pl_tb_cfg cfg, output pl_tb_model model,
   env.scoreboard.compare_strobes(model, env.monitor, last);
   env.scoreboard.compare_sigs(model, env.monitor);
   env.scoreboard.compare_status(model, env.monitor, last);
+  env.check_reads(models, a + 1, last);
   env.check_end_registers(model);
   tdr_check_end_registers(model);
 endtask
@@ -530,47 +566,35 @@ task automatic tdr_apply_abort();
   tdr_checked_run(cfg, model, tdr_rti(), 1'b0, 1'b1, 1'b0);
 endtask
 
-// Candidate live MISR values for an access in cycles first to last
-function void tdr_misr_values(pl_tb_model model, longint unsigned first, longint unsigned last,
-                              ref bit [63:0] values[$]);
-  bit [63:0] earlier = '0;
-  values = {64'h0};
-  foreach (model.strobes[j]) begin
-    if (!model.strobes[j].compact) continue;
-    if (model.strobes[j].cycle + 8 < first) earlier = model.strobes[j].misr;
-    else if (model.strobes[j].cycle <= last) values.push_back(model.strobes[j].misr);
+// A 64-bit SIG or live MISR read against the model in one of the given cycles
+function bit tdr_wide_fits(pl_tb_model model, bit misr, longint unsigned cycles[$],
+                           bit [63:0] value, output string expected);
+  expected = "";
+  foreach (cycles[i]) begin
+    bit [63:0] want;
+    bit [63:0] unknown;
+    bit known = misr ? model.misr_at(cycles[i], want, unknown) : model.sig_at(cycles[i], want,
+                                                                                 unknown);
+    if (!known) begin
+      expected = {expected, (i == 0) ? "" : " or ", $sformatf("unknown in cycle %0d", cycles[i])};
+      continue;
+    end
+    if (((value ^ want) & ~unknown) == 0) return 1'b1;
+    expected = {expected, (i == 0) ? "" : " or ", $sformatf("%h in cycle %0d", want, cycles[i])};
   end
-  values.push_back(earlier);
-endfunction
-
-// Candidate SIG values for an access in cycles first to last; SIG reads a close from t + 4
-function void tdr_sig_values(pl_tb_model model, bit [63:0] previous, longint unsigned first,
-                             longint unsigned last, ref bit [63:0] values[$]);
-  bit [63:0] earlier = previous;
-  values.delete();
-  foreach (model.sigs[i]) begin
-    if (model.sigs[i].cycle + 1 <= first) earlier = model.sigs[i].value;
-    else if (model.sigs[i].cycle + 1 <= last) values.push_back(model.sigs[i].value);
-  end
-  values.push_back(earlier);
-endfunction
-
-function bit tdr_one_of(bit [63:0] value, bit [63:0] values[$]);
-  foreach (values[i]) if (values[i] == value) return 1'b1;
   return 1'b0;
 endfunction
 
-// SIG and the live MISR read through the TDR mid-run, with APB reads of the same pairs between
-// the low and high halves so that each port must keep its own holding register
+// SIG, the live MISR, STATUS and PATTERN read through the TDR mid-run, with APB reads of the
+// same registers between the low and high halves so that each port must keep its own holding
+// register. An APB read is checked in its access cycle, a TDR read in its serve cycles.
 task automatic tdr_coherent();
   pl_tb_cfg cfg;
   pl_tb_model model;
-  bit [63:0] previous_sig;
   typedef struct {
-    bit              misr;
+    bit [11:0]       addr;
     bit              tdr;
-    longint unsigned first;
-    longint unsigned last;
+    longint unsigned take;
     bit [63:0]       value;
   } read_t;
   read_t reads[$];
@@ -578,6 +602,8 @@ task automatic tdr_coherent();
   env.set_deadline(400000);
   tdr_wait_ready();
   for (int round = 0; round < 2; round++) begin
+    int unsigned status_reads = 0;
+
     // Slow shifts leave room for several reads
     do begin
       cfg = env.new_cfg();
@@ -597,7 +623,6 @@ task automatic tdr_coherent();
     env.expected_sigs(cfg);
     env.write_checkpoints(env.sig_values);
     enter_test_mode();
-    previous_sig = env.last_sig;
     model = env.new_model(cfg);
     model.start_cycle = env.probe.cycle + 24;
     fork
@@ -612,36 +637,53 @@ task automatic tdr_coherent();
           bit slverr;
           longint unsigned access;
           longint unsigned apb_access;
-          bit misr = $urandom_range(1, 0);
-          bit [11:0] addr = misr ? REG_MISR_LO : REG_SIG_LO;
+          int unsigned pick = $urandom_range(3, 0);
+          bit [11:0] addr;
           int unsigned n = env.tap.takes.size();
           longint unsigned take;
+          case (pick)
+            0: addr = REG_MISR_LO;
+            1: addr = REG_SIG_LO;
+            2: addr = REG_STATUS;
+            default: addr = REG_PATTERN;
+          endcase
+
+          // STATUS and PATTERN are checked with every other read of the run
+          if (pick >= 2) begin
+            tdr_read(addr, lo);
+            env.apb.read(addr, apb_lo, slverr, apb_access);
+            status_reads++;
+            continue;
+          end
           tdr_read(addr, lo);
           take = env.tap.takes[n];
           env.apb.read(addr, apb_lo, slverr, apb_access);
           env.apb.read(addr + 12'h4, apb_hi, slverr, access);
-          reads.push_back('{misr, 1'b0, apb_access, apb_access, {apb_hi, apb_lo}});
+          reads.push_back('{addr, 1'b0, apb_access, {apb_hi, apb_lo}});
           tdr_read(addr + 12'h4, hi);
-          reads.push_back('{misr, 1'b1, take, take + TDR_ANSWER_CYCLES, {hi, lo}});
+          reads.push_back('{addr, 1'b1, take, {hi, lo}});
         end
       end
     join
 
-    // An APB low read has a known cycle, a TDR one lies within the answer time of its take
     foreach (reads[i]) begin
-      bit [63:0] values[$];
-      if (reads[i].misr) tdr_misr_values(model, reads[i].first, reads[i].last, values);
-      else tdr_sig_values(model, previous_sig, reads[i].first, reads[i].last, values);
-      pl_tb_report::check(tdr_one_of(reads[i].value, values), $sformatf(
-                          "%s %s read taken in cycles %0d to %0d gave %h, not one value of the model",
+      longint unsigned cycles[$];
+      string expected;
+      bit misr = reads[i].addr == REG_MISR_LO;
+      if (reads[i].tdr) env.tdr_serve(reads[i].take, reads[i].addr, cycles);
+      else cycles = '{reads[i].take};
+      pl_tb_report::check(tdr_wide_fits(model, misr, cycles, reads[i].value, expected), $sformatf(
+                          "%s %s read %s cycle %0d gave %h, expected %s",
                           reads[i].tdr ? "TDR" : "APB",
-                          reads[i].misr ? "MISR" : "SIG",
-                          reads[i].first,
-                          reads[i].last,
-                          reads[i].value
+                          misr ? "MISR" : "SIG",
+                          reads[i].tdr ? "taken in" : "in",
+                          reads[i].take,
+                          reads[i].value,
+                          expected
                           ));
     end
-    pl_tb_report::info($sformatf("%0d coherent reads checked", reads.size()));
+    pl_tb_report::info($sformatf("%0d coherent reads and %0d STATUS and PATTERN reads checked",
+                                 reads.size(), 2 * status_reads));
     pl_tb_report::check(reads.size() >= 4, "too few reads inside the run");
     reads.delete();
   end
@@ -1065,6 +1107,7 @@ task automatic tdr_meet();
     longint unsigned take;
     longint unsigned tdr_cycle = 0;
     longint unsigned apb_cycle;
+    longint unsigned serve[$];
     int delay;
     bit [31:0] word;
     bit slverr;
@@ -1103,13 +1146,16 @@ task automatic tdr_meet();
     pl_tb_report::info(
         $sformatf(
         "TDR write of IRQ_STATUS taken in cycle %0d, o_irq falls in %0d", take, tdr_cycle + 2));
-    pl_tb_report::check(
-        tdr_cycle != 0 && tdr_cycle >= take && tdr_cycle <= take + TDR_ANSWER_CYCLES, $sformatf(
-        "TDR write of IRQ_STATUS taken in cycle %0d cleared o_irq from cycle %0d",
-        take,
-        tdr_cycle + 2
-        ));
-    if (tdr_cycle < take || tdr_cycle > take + TDR_ANSWER_CYCLES) continue;
+    env.tdr_serve(take, REG_IRQ_STATUS, serve);
+    pl_tb_report::check(tdr_in(tdr_cycle, serve), $sformatf(
+                        "TDR write of IRQ_STATUS taken in cycle %0d served in cycle %0d, expected %s",
+                        take,
+                        tdr_cycle,
+                        tdr_cycles_text(
+                            serve
+                        )
+                        ));
+    if (!tdr_in(tdr_cycle, serve)) continue;
 
     // APB writes IRQ_ENABLE in the cycle the TDR access should take
     env.apb.write_ok(REG_IRQ_ENABLE, 32'hf);
