@@ -21,14 +21,21 @@ function longint unsigned meet_irq_rise(longint unsigned after, longint unsigned
   return 0;
 endfunction
 
-// A short LOC, LOS or ES run the model accepts, with loads long enough to place requests in
-function pl_tb_cfg meet_cfg(int unsigned patterns);
+// A short LOC, LOS or ES run the model accepts. A low divider keeps the runs short, and a high
+// one leaves room for a TDR scan inside a pattern.
+function pl_tb_cfg meet_cfg(int unsigned patterns, int unsigned min_divider = 1,
+                            int unsigned max_divider = 2);
   pl_tb_cfg cfg = env.new_cfg();
   cfg.allowed_modes = built_modes();
   cfg.min_patterns  = patterns;
   cfg.max_patterns  = patterns;
   cfg.max_extra_masks = 0;
-  env.randomize_valid(cfg);
+  for (int tries = 0; tries < 200; tries++) begin
+    env.randomize_valid(cfg);
+    cfg.divider = 4'($urandom_range(max_divider, min_divider));
+    if (env.check_cfg(cfg) == ERR_NONE) break;
+  end
+  if (env.check_cfg(cfg) != ERR_NONE) $fatal(1, "no accepted configuration in 200 draws");
   cfg.compare = 0;
   return cfg;
 endfunction
@@ -522,7 +529,7 @@ endtask
 // In a run: a TDR START while BUSY and an APB staged write while an APPLY is pending, placed to
 // meet where the latencies allow it
 task automatic meet_tdr_busy(string what);
-  pl_tb_cfg cfg = meet_cfg(3);
+  pl_tb_cfg cfg = meet_cfg(3, 6, MAX_DIVIDER);
   pl_tb_model model;
   pl_tb_model plan;
   pl_tb_tdr_rsp_t answer;
@@ -597,8 +604,12 @@ task automatic meet_tdr_busy(string what);
 endtask
 
 task automatic errors_meet();
+  bit demo_masked = env.demo_masked;
   env.set_deadline(20000);
   tdr_wait_ready();
+
+  // Responses do not matter here, so the demonstrator is masked and the oracle is not run
+  env.demo_masked = env.mask_en;
   meet_latency[REFUSE_CFG_LOCKED] = 1;
   fork
     meet_sample_irq();
@@ -651,4 +662,5 @@ task automatic errors_meet();
   meet_tdr_pair("APB and TDR writes to read-only registers", 2);
   meet_tdr_busy("TDR START_BUSY and APB CFG_LOCKED");
   env.set_test_mode(1'b0);
+  env.demo_masked = demo_masked;
 endtask
