@@ -344,9 +344,9 @@ class pl_tb_model;
     if (start_error != ERR_NONE) return known;
     foreach (sigs[i]) begin
       if (sigs[i].cycle + 1 > cycle) continue;
-      value = sigs[i].value;
+      value   = sigs[i].value;
       unknown = sigs[i].value_x;
-      known = 1;
+      known   = 1;
     end
     return known;
   endfunction
@@ -370,8 +370,9 @@ class pl_tb_model;
     end
     foreach (applies[i]) begin
       if (applies[i].error == ERR_NONE) continue;
-      errors.add((applies[i].error == ERR_APPLY_PENDING) ? REFUSE_APPLY_PENDING :
-                     REFUSE_APPLY_CHECK, applies[i].cycle, applies[i].error);
+      errors.add(
+          (applies[i].error == ERR_APPLY_PENDING) ? REFUSE_APPLY_PENDING : REFUSE_APPLY_CHECK,
+          applies[i].cycle, applies[i].error);
       if (applies[i].cycle > last) last = applies[i].cycle;
     end
     foreach (busy_start_cycles[i]) begin

@@ -134,7 +134,7 @@ typedef enum int {
 // One refused request at the access cycle of its write
 typedef struct {
   pl_tb_refusal_e kind;
-  longint         access;
+  longint access;
   err_code_e      code;
   bit             optional;
 } pl_tb_refusal_t;

@@ -101,8 +101,13 @@ class pl_tb_apb_driver;
       vif.penable = 1'b1;
       @(negedge vif.clk);
       if (!vif.pready || probe.cycle != items[i].cycle)
-        $fatal(1, "APB burst access planned for cycle %0d, in cycle %0d with PREADY %0d",
-               items[i].cycle, probe.cycle, vif.pready);
+        $fatal(
+            1,
+            "APB burst access planned for cycle %0d, in cycle %0d with PREADY %0d",
+            items[i].cycle,
+            probe.cycle,
+            vif.pready
+        );
       if (!items[i].write) items[i].data = vif.prdata;
       items[i].slverr = vif.pslverr;
       log.push_back(items[i]);

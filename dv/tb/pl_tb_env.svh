@@ -540,7 +540,7 @@ class pl_tb_env;
       int unsigned misses = read_misses(models[m], first, last, 1'b0);
       if (m == 0 || misses < fewest) begin
         fewest = misses;
-        best = m;
+        best   = m;
       end
     end
     void'(read_misses(models[best], first, last, 1'b1));
@@ -604,7 +604,8 @@ class pl_tb_env;
     model.error_at(access, codes, irqs);
     pl_tb_report::check(
         irqs.size() != 1 || word == (32'(model.irq_status_end) & ~(32'h1 << IRQ_ERROR) |
-                                     32'(irqs[0]) << IRQ_ERROR), $sformatf(
+                                     32'(irqs[0]) << IRQ_ERROR),
+        $sformatf(
         "IRQ_STATUS expected %h with ERROR %0d, seen %h", model.irq_status_end, irqs[0], word));
     @(negedge probe.clk);
     pl_tb_report::check(

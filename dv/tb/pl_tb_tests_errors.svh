@@ -27,8 +27,8 @@ function pl_tb_cfg meet_cfg(int unsigned patterns, int unsigned min_divider = 1,
                             int unsigned max_divider = 2);
   pl_tb_cfg cfg = env.new_cfg();
   cfg.allowed_modes = built_modes();
-  cfg.min_patterns  = patterns;
-  cfg.max_patterns  = patterns;
+  cfg.min_patterns = patterns;
+  cfg.max_patterns = patterns;
   cfg.max_extra_masks = 0;
   for (int tries = 0; tries < 200; tries++) begin
     env.randomize_valid(cfg);
@@ -64,10 +64,10 @@ endtask
 function pl_tb_apb_access_t meet_access(longint unsigned cycle, bit write, bit [11:0] addr,
                                         bit [31:0] data);
   pl_tb_apb_access_t access;
-  access.cycle = cycle;
-  access.write = write;
-  access.addr = addr;
-  access.data = data;
+  access.cycle  = cycle;
+  access.write  = write;
+  access.addr   = addr;
+  access.data   = data;
   access.slverr = 1'b0;
   return access;
 endfunction
@@ -115,8 +115,11 @@ function string meet_when(longint unsigned first, pl_tb_refusal_e first_kind,
                           longint unsigned second, pl_tb_refusal_e second_kind);
   longint unsigned one = first + longint'(meet_latency[first_kind]);
   longint unsigned two = second + longint'(meet_latency[second_kind]);
-  return (one == two) ? $sformatf("meeting in cycle %0d", one) :
-      $sformatf("%0d cycles apart", (one > two) ? one - two : two - one);
+  return (one == two) ? $sformatf(
+      "meeting in cycle %0d", one
+  ) : $sformatf(
+      "%0d cycles apart", (one > two) ? one - two : two - one
+  );
 endfunction
 
 // Latencies
@@ -157,9 +160,10 @@ task automatic meet_measure();
     if (round == 0) enter_test_mode();
     else if (env.test_mode) env.set_test_mode(1'b0);
     a = env.probe.cycle + 10;
-      env.apb.write(REG_CTRL, 32'h1 << CTRL_START, slverr, access, a);
+    env.apb.write(REG_CTRL, 32'h1 << CTRL_START, slverr, access, a);
     env.wait_until(a + 12);
-    if (round == 0) meet_measure_one("START refused by its check", REFUSE_START_CHECK, a, a + 12, 4);
+    if (round == 0)
+      meet_measure_one("START refused by its check", REFUSE_START_CHECK, a, a + 12, 4);
     else meet_measure_one("START without test mode", REFUSE_START_NO_TM, a, a + 12, 1);
   end
 
@@ -178,18 +182,21 @@ task automatic meet_measure();
     starts.delete();
     case (round)
       0: starts.push_back(request);
-      1: applies.push_back('{request, meet_other_mode(cfg), cfg.domain_word(), cfg.static_mask, 1'b1});
+      1:
+      applies.push_back('{request, meet_other_mode(cfg), cfg.domain_word(), cfg.static_mask, 1'b1});
       default: begin
-        applies.push_back('{request - 20, cfg.mode_word(), cfg.domain_word(), cfg.static_mask,
-                          1'b0});
+        applies.push_back('{request - 20, cfg.mode_word(), cfg.domain_word(), cfg.static_mask, 1'b0
+                          });
         applies.push_back('{request, cfg.mode_word(), cfg.domain_word(), cfg.static_mask, 1'b0});
       end
     endcase
     env.run(model, cfg, applies, .busy_starts(starts), .mid_run_reads(1'b0));
     case (round)
       0: meet_measure_one("START while BUSY", REFUSE_START_BUSY, request, request + 12, 1);
-      1: meet_measure_one("APPLY refused by its check", REFUSE_APPLY_CHECK, request, request + 12, 4);
-      default: meet_measure_one("APPLY while pending", REFUSE_APPLY_PENDING, request, request + 12, 1);
+      1:
+      meet_measure_one("APPLY refused by its check", REFUSE_APPLY_CHECK, request, request + 12, 4);
+      default:
+      meet_measure_one("APPLY while pending", REFUSE_APPLY_PENDING, request, request + 12, 1);
     endcase
   end
 endtask
@@ -313,14 +320,16 @@ task automatic meet_run_pair(string what, int unsigned pairing, int unsigned off
     end
     5: begin
       // START and a refused APPLY in one write
-      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_START) | (32'h1 << CTRL_APPLY)));
+      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_START) | (32'h1 << CTRL_APPLY)
+                      ));
       model.add_apply(c, refused_mode, cfg.domain_word(), cfg.static_mask);
       model.add_start(c);
       when = meet_when(c, REFUSE_APPLY_CHECK, c, REFUSE_START_BUSY);
     end
     6: begin
       // START and APPLY in one write while an APPLY is pending
-      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_START) | (32'h1 << CTRL_APPLY)));
+      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_START) | (32'h1 << CTRL_APPLY)
+                      ));
       model.add_apply(c, cfg.mode_word(), cfg.domain_word(), cfg.static_mask);
       model.add_start(c);
       when = meet_when(c, REFUSE_APPLY_PENDING, c, REFUSE_START_BUSY);
@@ -386,13 +395,13 @@ task automatic meet_abort(string what, int unsigned pairing);
       model.add_abort(c + 2);
     end
     1: begin
-      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_APPLY))
-                      );
+      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_APPLY)
+                      ));
       model.add_abort(c);
     end
     default: begin
-      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_START))
-                      );
+      items.push_back(meet_access(c, 1'b1, REG_CTRL, (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_START)
+                      ));
       model.add_abort(c);
     end
   endcase
@@ -452,7 +461,7 @@ task automatic meet_tdr_pair(string what, int unsigned pairing);
     end
     begin
       while (env.tap.takes.size() <= n) env.next_cycle();
-      take = env.tap.takes[n];
+      take   = env.tap.takes[n];
       served = take + 4;
       case (pairing)
         0: begin
@@ -513,9 +522,9 @@ task automatic meet_tdr_pair(string what, int unsigned pairing);
       pl_tb_report::check(items[0].slverr, $sformatf("%s: no PSLVERR on the APB write", what));
     end
   endcase
-  pl_tb_report::check(answer.done && answer.error == tdr_error, $sformatf(
-                      "%s: TDR answer %s, expected error %0d", what, pl_tb_tap::show(answer),
-                      tdr_error));
+  pl_tb_report::check(
+      answer.done && answer.error == tdr_error, $sformatf(
+      "%s: TDR answer %s, expected error %0d", what, pl_tb_tap::show(answer), tdr_error));
   if (pairing <= 1) begin
     model.predict();
     meet_check(what, model);
@@ -565,7 +574,7 @@ task automatic meet_tdr_busy(string what);
     end
     begin
       while (env.tap.takes.size() <= n) env.next_cycle();
-      take = env.tap.takes[n];
+      take   = env.tap.takes[n];
       served = take + 4;
       items.push_back(meet_access(take + 3, 1'b0, REG_ID, '0));
       items.push_back(meet_access(served + offset, 1'b1, REG_CFG_CHAIN, 32'(cfg.chain_len)));
@@ -595,7 +604,7 @@ task automatic meet_tdr_busy(string what);
   pl_tb_report::check(items[1].slverr == model.staged_locked(items[1].cycle), $sformatf(
                       "%s: PSLVERR %0d on the staged write", what, items[1].slverr));
   meet_check(what, model);
-  env.last_status = model.status_end;
+  env.last_status  = model.status_end;
   env.last_pattern = model.pattern_end;
   if (model.sig_end_valid) begin
     env.last_sig = model.sig_end;

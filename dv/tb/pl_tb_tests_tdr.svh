@@ -573,8 +573,11 @@ function bit tdr_wide_fits(pl_tb_model model, bit misr, longint unsigned cycles[
   foreach (cycles[i]) begin
     bit [63:0] want;
     bit [63:0] unknown;
-    bit known = misr ? model.misr_at(cycles[i], want, unknown) : model.sig_at(cycles[i], want,
-                                                                                 unknown);
+    bit known = misr ? model.misr_at(
+        cycles[i], want, unknown
+    ) : model.sig_at(
+        cycles[i], want, unknown
+    );
     if (!known) begin
       expected = {expected, (i == 0) ? "" : " or ", $sformatf("unknown in cycle %0d", cycles[i])};
       continue;
@@ -589,7 +592,7 @@ endfunction
 // same registers between the low and high halves so that each port must keep its own holding
 // register. An APB read is checked in its access cycle, a TDR read in its serve cycles.
 task automatic tdr_coherent();
-  pl_tb_cfg cfg;
+  pl_tb_cfg   cfg;
   pl_tb_model model;
   typedef struct {
     bit [11:0]       addr;
@@ -682,8 +685,11 @@ task automatic tdr_coherent();
                           expected
                           ));
     end
-    pl_tb_report::info($sformatf("%0d coherent reads and %0d STATUS and PATTERN reads checked",
-                                 reads.size(), 2 * status_reads));
+    pl_tb_report::info($sformatf(
+                       "%0d coherent reads and %0d STATUS and PATTERN reads checked",
+                       reads.size(),
+                       2 * status_reads
+                       ));
     pl_tb_report::check(reads.size() >= 4, "too few reads inside the run");
     reads.delete();
   end

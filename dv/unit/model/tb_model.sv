@@ -564,9 +564,10 @@ module tb_model;
     expect_eq("PATTERN 2 in the final unload", m.pattern_fits(m.abs_cycle(34), 2, expected), 1);
     expect_eq("PATTERN at the end", m.pattern_fits(m.end_cycle, 2, expected), 1);
     expect_eq("PATTERN over the count", m.pattern_fits(m.end_cycle, 3, expected), 0);
-    m.prev_known = 1;
+    m.prev_known   = 1;
     m.prev_pattern = 7;
-    expect_eq("PATTERN of the last run in the check", m.pattern_fits(m.abs_cycle(1), 7, expected), 1);
+    expect_eq("PATTERN of the last run in the check", m.pattern_fits(m.abs_cycle(1), 7, expected),
+              1);
     expect_eq("PATTERN cleared in the check", m.pattern_fits(m.abs_cycle(1), 0, expected), 1);
     expect_eq("PATTERN of the last run after the check", m.pattern_fits(m.abs_cycle(3), 7, expected
               ), 0);
@@ -642,7 +643,7 @@ module tb_model;
     m = small_run(mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 4, 3, 1);
     m.add_apply(m.abs_cycle(5), mode_word(MODE_LOS, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
     m.add_apply(m.abs_cycle(7), mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
-    m.errors.latency[REFUSE_APPLY_CHECK] = 4;
+    m.errors.latency[REFUSE_APPLY_CHECK]   = 4;
     m.errors.latency[REFUSE_APPLY_PENDING] = 2;
     m.predict();
     expect_eq("APPLY of another launch mode", m.applies[0].error, ERR_MODE_INVALID);
