@@ -331,7 +331,7 @@ PSLVERR with no effect and read data 0. Addresses whose bits 1:0 are not zero ar
      - ``PATTERN``
      - RO
      - 0
-     - [23:0] capture events finished in the current or last run
+     - [23:0] capture events finished in the current or last run (see Run timeline)
    * - 0x07C
      - ``RESULT``
      - RO
@@ -393,9 +393,15 @@ APPLY
   cycle *K* + 1. If the run ends first, APPLY_PENDING clears when BUSY clears and nothing is
   copied. An APPLY while not BUSY has no effect. Once an ABORT acts, no APPLY copy is made.
 
+  A START refused with ``START_BUSY`` and an APPLY refused with ``APPLY_PENDING`` start no check
+  and leave CHECKING as it is. An APPLY while BUSY and CHECKING (its own check of an earlier APPLY)
+  is refused with ``APPLY_PENDING`` like one while APPLY_PENDING is set.
+
 Errors
-  A refused START or APPLY latches its error code in ERROR and sets IRQ_STATUS.ERROR by cycle
-  *a* + 5. ``CFG_LOCKED`` is latched at the end of the refused access.
+  A refused START or APPLY written in cycle *a* latches its error code in ERROR and sets
+  IRQ_STATUS.ERROR at the end of cycle *a* + 4 for a configuration check result (``START_NO_TM``
+  is one) and at the end of cycle *a* + 2 for ``START_BUSY`` and ``APPLY_PENDING``. Both read the
+  new value from the cycle after. ``CFG_LOCKED`` is latched at the end of the refused access.
 
 Checks
   The checks run in the order below and the first failing one gives the error code. At APPLY only
@@ -563,6 +569,12 @@ Run cycle counter
   CYCLES reads the current run cycle while BUSY. It reads 3 in run cycle 3, counts every cycle and
   stops in the cycle in which BUSY clears, holding that cycle's run cycle number. A refused START
   leaves it unchanged.
+
+Pattern counter
+  PATTERN counts a capture event at the end of the last cycle of its window, *B* + *W* - 1, and
+  reads the new count from cycle *B* + *W*. A capture event that an abort cuts off before its
+  window (*x* < *C*) is not counted. An accepted START clears PATTERN at the end of run cycle 2,
+  so it reads 0 from run cycle 3, and a refused START leaves it unchanged.
 
 Domains are placed in the capture window as follows. With stagger off, *x_d* = 0 for every
 enabled domain. With stagger on, the enabled domains are placed one by one in order of descending
@@ -793,7 +805,7 @@ Requests that meet
      - ABORT is taken, the others are ignored
    * - ABORT while idle or CHECKING
      - no effect
-   * - APPLY while pending
+   * - APPLY while pending, or while its check of an earlier APPLY runs
      - ignored, error ``APPLY_PENDING``
    * - staged write while CHECKING or APPLY_PENDING
      - PSLVERR, no effect, error ``CFG_LOCKED``
@@ -804,8 +816,8 @@ Requests that meet
    * - interrupt event and W1C in one cycle
      - the bit stays set
    * - two errors in one cycle
-     - a configuration check result is kept before START_BUSY, START_NO_TM and APPLY_PENDING,
-       and those before CFG_LOCKED
+     - a configuration check result (``START_NO_TM`` included) is kept before ``START_BUSY``,
+       ``START_BUSY`` before ``APPLY_PENDING``, and every one of them before ``CFG_LOCKED``
    * - APB and TDR access in one cycle
      - APB first, the TDR access in the next cycle without an APB access phase, whatever its
        address; two writes to one register land in that order
