@@ -721,6 +721,7 @@ class pl_tb_model;
     for (int n = 0; n < run.patterns; n++) ppm_mask.push_back('0);
     if (run.topup) begin
       for (int b = 0; b < SEED_BEATS; b++) begin
+        if (prologue_beat_cycle(b) >= cut) break;
         load_seed[0][8*b+:8] = sample (prologue_beat_cycle(b), BEAT_SEED);
       end
     end

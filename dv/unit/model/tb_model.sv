@@ -581,6 +581,31 @@ module tb_model;
     end
   endtask
 
+  // An abort acting in cycle x samples the prologue seed beats up to x and none after it
+  task automatic test_topup_abort();
+    for (int x = 3; x <= 12; x++) begin
+      cycle_source source = new();
+      pl_tb_model m = small_run(
+          mode_word(MODE_LOC, 2, 0, 0, 0) | (1 << TOPUP_BIT), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1
+      );
+      bit acts = x >= 5;
+      m.chan = source;
+      m.add_abort(m.abs_cycle(x - 2));
+      m.predict();
+      expect_eq($sformatf("abort acting in %0d taken", x), m.aborted, acts);
+      for (int r = 3; r <= 12; r++) begin
+        bit sampled = r >= 4 && r <= 11 && (!acts || r <= x);
+        expect_eq($sformatf("abort acting in %0d, kind in run cycle %0d", x, r),
+                  m.chan_in_kind(m.abs_cycle(r)), sampled ? BEAT_SEED : BEAT_NONE);
+      end
+      if (acts) begin
+        expect_eq($sformatf("abort acting in %0d, no strobe", x), m.strobes.size(), 0);
+        expect_eq($sformatf("abort acting in %0d, BUSY clears", x), m.end_cycle,
+                  m.abs_cycle(x + 3));
+      end
+    end
+  endtask
+
   // Model chains against a direct computation of load, launch, capture and unload
   task automatic test_chains();
     pl_tb_model m = small_run(
@@ -828,6 +853,7 @@ module tb_model;
     test_abort_modes();
     test_apply();
     test_topup();
+    test_topup_abort();
     test_chains();
     test_masks();
     test_apply_mask();
