@@ -36,20 +36,22 @@ class pl_tb_apb_driver;
     vif.pprot = '0;
   endtask
 
-  // One transfer; a nonzero access cycle places the access phase exactly there
+  // One transfer; a nonzero access cycle places the access phase exactly there. An access in
+  // the next cycle puts the setup phase in the current one, right behind the previous access.
   task automatic transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                           output bit [31:0] rdata, output bit slverr,
                           output longint unsigned access_cycle, input longint unsigned at = 0);
+    bit setup_now = 1'b0;
     if (at != 0) begin
-      if (probe.cycle + 1 >= at)
-        $fatal(1, "APB access planned for cycle %0d, now %0d", at, probe.cycle);
+      if (probe.cycle >= at) $fatal(1, "APB access planned for cycle %0d, now %0d", at, probe.cycle);
+      setup_now = probe.cycle + 1 == at;
       while (probe.cycle + 1 < at - 1) next_cycle();
     end else begin
       repeat ($urandom_range(max_gap, 0)) next_cycle();
     end
 
     // Setup
-    next_cycle();
+    if (!setup_now) next_cycle();
     vif.psel = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite = write;
