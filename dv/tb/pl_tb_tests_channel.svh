@@ -18,6 +18,7 @@ task automatic run_channel_test(string test_name, output bit known);
     "chan_scanout": chan_scanout();
     "chan_refused": chan_refused();
     "chan_abort": chan_abort();
+    "chan_prologue_abort": chan_prologue_abort();
     default: begin
       known = 1'b0;
       env.scoreboard.check_idle_kind = 1'b0;
@@ -618,6 +619,118 @@ task automatic chan_abort();
     end
   end
   pl_tb_report::info($sformatf("%0d aborted top-up runs", runs));
+  env.demo_masked = demo_saved;
+  env.apb.max_gap = gap_saved;
+endtask
+
+// ABORT acting in each of run cycles 3 to 12 of a top-up run, around the prologue seed beats.
+// One written in the START check (acting in 3 or 4) has no effect, and the run goes on. STATUS
+// is read in the last BUSY cycle or in the first cycle after it.
+task automatic chan_prologue_abort();
+  launch_mode_e modes[3] = '{MODE_LOC, MODE_LOS, MODE_ES};
+  bit demo_saved = env.demo_masked;
+  int unsigned gap_saved = env.apb.max_gap;
+  int unsigned runs = 0;
+  env.demo_masked = env.mask_en;
+  env.apb.max_gap = 0;
+
+  foreach (modes[i]) begin
+    pl_tb_cfg cfg = env.new_cfg();
+    bit short_chains;
+    if (!mode_built(modes[i])) continue;
+
+    // Short loads with the long chains masked, as in chan_abort
+    cfg.allowed_modes = 3'b001 << modes[i];
+    cfg.max_extra_masks = 0;
+    cfg.min_patterns = 2;
+    cfg.max_patterns = 2;
+    for (int tries = 0; tries < 100; tries++) begin
+      draw_channel_cfg(cfg, 1'b1, 1'($urandom) & env.mask_en, 1'($urandom));
+      cfg.chain_len = 9'(cfg.ppm ? $urandom_range(64, MIN_LEN_PPM) : $urandom_range(48, 8));
+      cfg.compare   = 1'b0;
+      cfg.post_randomize();
+      if (env.check_cfg(cfg) == ERR_NONE) break;
+    end
+    if (env.check_cfg(cfg) != ERR_NONE) begin
+      pl_tb_report::error($sformatf("no %s top-up configuration accepted", modes[i].name()));
+      continue;
+    end
+    short_chains = cfg.chain_len < 9'(NUM_CHAINS - 7);
+    pl_tb_report::info({"run: ", cfg.describe()});
+    env.write_config(cfg);
+    enter_test_mode();
+
+    for (int acts = 3; acts <= 12; acts++) begin
+      pl_tb_model model;
+      pl_tb_model plan;
+      longint unsigned aborts[$];
+      longint unsigned start;
+      longint unsigned status_cycle;
+      bit [31:0] status;
+      int unsigned seed_beats = 0;
+      int unsigned expected_beats = (acts >= 5 && acts < 11) ? acts - 3 : 8;
+
+      env.clear_irqs();
+      start = env.probe.cycle + 24;
+      model = env.new_model(cfg);
+      model.start_cycle = start;
+      model.allow_unmasked_x = !env.mask_en && short_chains;
+      if (short_chains) model.demo_mode = DEMO_UNKNOWN;
+      aborts.push_back(start + 1 + longint'(acts) - 2);
+
+      plan = env.timing_model(cfg, start);
+      plan.add_abort(aborts[0]);
+      plan.predict();
+      if (plan.aborted) status_cycle = ((acts + i) % 2 == 0) ? plan.end_cycle - 1 : plan.end_cycle;
+      else status_cycle = plan.abs_cycle(13);
+      pl_tb_report::info($sformatf(
+                         "ABORT acting in run cycle %0d, STATUS read in run cycle %0d",
+                         acts,
+                         plan.run_cycle(
+                             status_cycle
+                         )
+                         ));
+
+      fork
+        env.run(model, cfg, .aborts(aborts), .x_run(model.allow_unmasked_x));
+        begin
+          bit slverr;
+          longint unsigned access;
+          env.apb.read(REG_STATUS, status, slverr, access, status_cycle);
+        end
+      join
+
+      // The specification's rule, then the block against the model
+      pl_tb_report::check(model.aborted == (acts >= 5) && (!model.aborted || model.abort_case == 1),
+                          $sformatf(
+                          "ABORT acting in run cycle %0d: the model gives aborted %0d case %0d",
+                          acts,
+                          model.aborted,
+                          model.abort_case
+                          ));
+      for (int r = 0; r < 16; r++)
+      if (model.chan_in_kind(model.abs_cycle(r)) == BEAT_SEED) seed_beats++;
+      pl_tb_report::check(seed_beats == expected_beats, $sformatf(
+                          "ABORT acting in run cycle %0d: the model samples %0d prologue seed beats, expected %0d",
+                          acts,
+                          seed_beats,
+                          expected_beats
+                          ));
+      pl_tb_report::check(status == model.status_at(status_cycle), $sformatf(
+                          "STATUS in cycle %0d (run cycle %0d): expected %h seen %h",
+                          status_cycle,
+                          model.run_cycle(
+                              status_cycle
+                          ),
+                          model.status_at(
+                              status_cycle
+                          ),
+                          status
+                          ));
+      runs++;
+    end
+  end
+  pl_tb_report::info($sformatf("%0d top-up runs with an ABORT around the prologue", runs));
   env.demo_masked = demo_saved;
   env.apb.max_gap = gap_saved;
 endtask
