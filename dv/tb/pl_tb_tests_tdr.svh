@@ -11,6 +11,8 @@ task automatic run_tdr_test(string test_name, output bit known);
     "tdr_resets": tdr_resets();
     "tdr_overrun": tdr_overrun();
     "tdr_meet": tdr_meet();
+    "tdr_short_scans": tdr_short_scans();
+    "tdr_hold_reset": tdr_hold_reset();
     default: known = 1'b0;
   endcase
 endtask
@@ -1140,4 +1142,330 @@ task automatic tdr_meet();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'hf);
   end
   env.apb.write_ok(REG_IRQ_STATUS, 32'hf);
+endtask
+
+// TCK side predicted edge by edge from the request and answer edges of the specification
+typedef struct {
+  bit        in_flight;
+  longint    answer;
+  longint    last_answer;
+  bit        answered;
+  bit        tag;
+  bit        error;
+  bit [31:0] rdata;
+  bit        overrun;
+  bit [31:0] seed_lo;
+} tdr_edge_model_t;
+
+tdr_edge_model_t edge_model;
+longint tck_edge;
+bit chain_at_update;
+bit [TDR_WIDTH-1:0] chain_word;
+bit [TDR_WIDTH-1:0] chain_last;
+int unsigned chain_drops;
+int unsigned chain_overruns_seen;
+
+function void edge_restart();
+  edge_model.in_flight = 1'b0;
+  edge_model.answer = 0;
+  edge_model.last_answer = -1000;
+  edge_model.answered = 1'b0;
+  edge_model.tag = 1'b0;
+  edge_model.error = 1'b0;
+  edge_model.rdata = '0;
+  edge_model.overrun = 1'b0;
+  tck_edge = 0;
+  chain_at_update = 1'b0;
+endfunction
+
+// An answer taken at or before edge e
+function void edge_settle(longint e);
+  if (edge_model.in_flight && edge_model.answer <= e) begin
+    edge_model.in_flight = 1'b0;
+    edge_model.answered = 1'b1;
+    edge_model.last_answer = edge_model.answer;
+  end
+endfunction
+
+// The few registers a chained scan can reach
+function void edge_access(bit [TDR_WIDTH-1:0] word);
+  bit write = word[1:0] == TDR_WRITE;
+  bit [11:0] addr = word[14:3];
+  bit [31:0] data = word[46:15];
+  edge_model.error = 1'b0;
+  edge_model.rdata = '0;
+  if (addr[1:0] != 0) edge_model.error = 1'b1;
+  else if (addr == REG_ID && write) edge_model.error = 1'b1;
+  else if (addr == REG_ID) edge_model.rdata = BLOCK_ID;
+  else if (addr == REG_CFG_SEED_LO && write) edge_model.seed_lo = data;
+  else if (addr == REG_CFG_SEED_LO) edge_model.rdata = edge_model.seed_lo;
+  else pl_tb_report::error($sformatf("a chained scan reached address %h, which is not predicted", addr));
+endfunction
+
+// Update-DR left at edge e. A request is in flight up to and including its answer edge, and its
+// level rises no earlier than three edges after the previous answer.
+function void edge_update(longint e, bit [TDR_WIDTH-1:0] word);
+  if (word[1:0] == TDR_NOP || word[1:0] == TDR_NOP3) return;
+  edge_settle(e - 1);
+  if (edge_model.in_flight) begin
+    edge_model.overrun = 1'b1;
+    chain_drops++;
+    return;
+  end
+  edge_model.in_flight = 1'b1;
+  edge_model.answered = 1'b0;
+  edge_model.answer = ((e > edge_model.last_answer + 3) ? e : edge_model.last_answer + 3) + 3;
+  edge_model.tag = word[2];
+  edge_access(word);
+endfunction
+
+// Capture-DR left at edge c
+function bit [TDR_WIDTH-1:0] edge_capture(longint c);
+  bit [TDR_WIDTH-1:0] response = '0;
+  edge_settle(c);
+  response[0] = edge_model.answered;
+  response[2] = edge_model.in_flight;
+  response[3] = edge_model.overrun;
+  if (edge_model.answered) begin
+    response[1] = edge_model.error;
+    response[5] = edge_model.tag;
+    response[46:15] = edge_model.rdata;
+  end
+  edge_model.answered = 1'b0;
+  edge_model.overrun  = 1'b0;
+  return response;
+endfunction
+
+// One DR scan of the given number of shifts, from Run-Test/Idle or straight from the Update-DR
+// of the previous scan, stopping in Update-DR. Every TCK edge is counted, so nothing may wait
+// between two scans. The shifted-out bits are checked against the prediction.
+task automatic chain_scan(int unsigned bits, bit [TDR_WIDTH-1:0] tdi, string what);
+  bit unused;
+  bit [TDR_WIDTH-1:0] seen = '0;
+  bit [TDR_WIDTH-1:0] known = {TDR_WIDTH{1'b1}} >> (TDR_WIDTH - bits);
+  longint capture_edge;
+
+  env.tap.step(1'b1, 1'b0, unused);
+  tck_edge++;
+  if (chain_at_update) edge_update(tck_edge, chain_word);
+  env.tap.step(1'b0, 1'b0, unused);
+  tck_edge++;
+  env.tap.step(1'b0, 1'b0, unused);
+  tck_edge++;
+  capture_edge = tck_edge;
+  chain_last = edge_capture(capture_edge);
+  for (int i = 0; i < int'(bits); i++) begin
+    bit out;
+    env.tap.step(i == int'(bits) - 1, tdi[i], out);
+    tck_edge++;
+    seen[i] = out;
+  end
+  env.tap.step(1'b1, 1'b0, unused);
+  tck_edge++;
+  chain_at_update = 1'b1;
+  chain_word = (bits == TDR_WIDTH) ? tdi : (chain_last >> bits) | (tdi << (TDR_WIDTH - bits));
+
+  if (bits == TDR_WIDTH && seen[3]) chain_overruns_seen++;
+  pl_tb_report::check(((seen ^ chain_last) & known) == 0, $sformatf(
+                      "%s, capture at edge %0d: expected %h seen %h (%0d bits shifted out)",
+                      what,
+                      capture_edge,
+                      chain_last & known,
+                      seen & known,
+                      bits
+                      ));
+endtask
+
+task automatic chain_idle(int unsigned count);
+  bit unused;
+  for (int i = 0; i < int'(count); i++) begin
+    env.tap.step(1'b0, 1'b0, unused);
+    tck_edge++;
+    if (i == 0 && chain_at_update) edge_update(tck_edge, chain_word);
+  end
+  chain_at_update = 1'b0;
+endtask
+
+function bit [TDR_WIDTH-1:0] chain_request();
+  case ($urandom_range(2, 0))
+    0: return pl_tb_tap::word(TDR_READ, REG_ID, $urandom, 1'($urandom));
+    1: return pl_tb_tap::word(TDR_READ, REG_CFG_SEED_LO, $urandom, 1'($urandom));
+    default: return pl_tb_tap::word(TDR_WRITE, REG_CFG_SEED_LO, $urandom, 1'($urandom));
+  endcase
+endfunction
+
+// A whole-word request, then scans of the given number of shifts straight after it, then
+// whole-word no-op scans until the prediction shows nothing left in flight
+task automatic chain_trial(int unsigned bits, int unsigned count);
+  bit [TDR_WIDTH-1:0] response;
+  int unsigned polls = 0;
+
+  // Nothing pending or sticky when the chain starts
+  do begin
+    env.tap.scan(pl_tb_tap::word(TDR_NOP, '0, '0, 1'b0), response, 2);
+    polls++;
+  end while (response[3:0] != 0 && polls < 6);
+  pl_tb_report::check(response[4:0] == 0, $sformatf("TDR not idle before a chain: %h", response));
+  edge_restart();
+  chain_drops = 0;
+
+  chain_scan(TDR_WIDTH, chain_request(), "whole-word request");
+  for (int k = 1; k <= int'(count); k++) begin
+    bit [TDR_WIDTH-1:0] tdi = TDR_WIDTH'({$urandom, $urandom});
+    if (bits == TDR_WIDTH) tdi = chain_request();
+    chain_scan(bits, tdi, $sformatf("%0d-bit scan %0d of %0d", bits, k, count));
+  end
+  chain_scan(TDR_WIDTH, pl_tb_tap::word(TDR_NOP, '0, '0, 1'b0), $sformatf(
+             "whole-word no-op after %0d %0d-bit scans", count, bits));
+  polls = 0;
+  do begin
+    chain_idle(2);
+    chain_scan(TDR_WIDTH, pl_tb_tap::word(TDR_NOP3, '0, '0, 1'b0), "no-op poll after the chain");
+    polls++;
+  end while ((chain_last[0] || chain_last[2]) && polls < 4);
+  chain_idle(1);
+  pl_tb_report::info($sformatf(
+                     "%0d scans of %0d bits after a whole word, %0d dropped as predicted",
+                     count,
+                     bits,
+                     chain_drops
+                     ));
+endtask
+
+// Chained DR scans of one bit fall one edge further behind with each request until one is
+// dropped with overrun, and scans of two or more bits never are
+task automatic tdr_short_scans();
+  bit [31:0] word;
+  int unsigned one_bit_drops = 0;
+  int unsigned longer_drops = 0;
+
+  env.set_deadline(800000);
+  tdr_wait_ready();
+  edge_model.seed_lo = $urandom;
+  env.apb.write_ok(REG_CFG_SEED_LO, edge_model.seed_lo);
+  tdr_expect(REG_ID, BLOCK_ID, "ID");
+
+  // Every length up to the second drop, so that each capture position is seen whole once
+  chain_overruns_seen = 0;
+  for (int count = 0; count <= 10; count++) begin
+    chain_trial(1, count);
+    one_bit_drops += chain_drops;
+  end
+  pl_tb_report::info($sformatf(
+                     "one-bit chains: %0d drops predicted, %0d overruns captured whole",
+                     one_bit_drops,
+                     chain_overruns_seen
+                     ));
+  pl_tb_report::check(one_bit_drops != 0 && chain_overruns_seen != 0, $sformatf(
+                      "one-bit chains: %0d drops predicted, %0d overruns captured",
+                      one_bit_drops,
+                      chain_overruns_seen
+                      ));
+
+  chain_overruns_seen = 0;
+  for (int round = 0; round < 4; round++) begin
+    chain_trial(2, $urandom_range(16, 4));
+    longer_drops += chain_drops;
+  end
+  chain_trial(3, 6);
+  longer_drops += chain_drops;
+  chain_trial(TDR_WIDTH, 5);
+  longer_drops += chain_drops;
+  pl_tb_report::info($sformatf(
+                     "chains of two or more bits: %0d drops predicted, %0d overruns captured whole",
+                     longer_drops,
+                     chain_overruns_seen
+                     ));
+  pl_tb_report::check(longer_drops == 0 && chain_overruns_seen == 0, $sformatf(
+                      "chains of two or more bits: %0d drops predicted, %0d overruns captured",
+                      longer_drops,
+                      chain_overruns_seen
+                      ));
+
+  env.apb.read_ok(REG_CFG_SEED_LO, word);
+  pl_tb_report::check(word == edge_model.seed_lo, $sformatf(
+                      "CFG_SEED_LO %h after the chains, predicted %h", word, edge_model.seed_lo));
+  tdr_expect(REG_ID, BLOCK_ID, "ID after the chains");
+endtask
+
+// Holding registers after an i_clk reset alone. MISR_LO is read in a run through both ports.
+// TRST keeps the TDR's high word, and i_rst_n clears both.
+task automatic tdr_hold_reset();
+  pl_tb_cfg cfg;
+  pl_tb_model plan;
+  bit [31:0] word;
+  bit [31:0] tdr_high = '0;
+  bit [31:0] apb_high = '0;
+  bit [TDR_WIDTH-1:0] response;
+  bit slverr;
+  longint unsigned access;
+  longint unsigned first_strobe = 0;
+  int unsigned reports = 0;
+
+  env.set_deadline(800000);
+  tdr_wait_ready();
+
+  // Long loads, so that the reads fall inside the run
+  cfg = env.new_cfg();
+  cfg.allowed_modes = built_modes();
+  cfg.min_patterns = 4;
+  cfg.max_patterns = 4;
+  do begin
+    env.randomize_valid(cfg);
+    cfg.divider = 4'(MAX_DIVIDER);
+    cfg.chain_len = 9'(NUM_CHAINS);
+    cfg.compare = 1'b0;
+    cfg.post_randomize();
+  end while (env.check_cfg(
+      cfg
+  ) != ERR_NONE);
+  pl_tb_report::info({"run: ", cfg.describe()});
+  env.write_config(cfg);
+  env.clear_irqs();
+  enter_test_mode();
+  plan = env.timing_model(cfg, env.probe.cycle + 24);
+  foreach (plan.strobes[j]) if (first_strobe == 0 && plan.strobes[j].compact) first_strobe = plan.strobes[j].cycle;
+  tdr_set_checkers(cfg);
+  env.apb.write(REG_CTRL, 32'h1 << CTRL_START, slverr, access, plan.start_cycle);
+  env.wait_until(first_strobe + 64);
+
+  // A nonzero high word on each port
+  for (int tries = 0; tries < 3 && tdr_high == 0; tries++) begin
+    tdr_read(REG_MISR_LO, word);
+    tdr_read(REG_MISR_HI, tdr_high);
+  end
+  for (int tries = 0; tries < 3 && apb_high == 0; tries++) begin
+    env.apb.read_ok(REG_MISR_LO, word);
+    env.apb.read_ok(REG_MISR_HI, apb_high);
+  end
+  pl_tb_report::check(tdr_high != 0 && apb_high != 0, $sformatf(
+                      "MISR high word in the run: %h through the TDR, %h through APB",
+                      tdr_high,
+                      apb_high
+                      ));
+
+  // TRST resets the TCK side only
+  env.tap.trst_reset();
+  env.tap.load_ir();
+  tdr_expect(REG_MISR_HI, tdr_high, "MISR_HI after TRST");
+  env.apb.read_ok(REG_STATUS, word);
+  pl_tb_report::check(word[STAT_BUSY], $sformatf("STATUS %h, the run should still be busy", word));
+
+  // i_rst_n alone in the run
+  env.reset($urandom_range(8, 1));
+  env.apb.read_ok(REG_MISR_HI, word);
+  pl_tb_report::check(word == 0, $sformatf("APB MISR_HI %h after an i_clk reset", word));
+
+  // The first captures after the clock side is back report the reset
+  repeat (120) env.next_cycle();
+  for (int i = 0; i < 4; i++) begin
+    env.tap.scan(pl_tb_tap::word(TDR_NOP, '0, '0, 1'b0), response, 1);
+    if (response[4]) reports++;
+    else break;
+  end
+  pl_tb_report::check(reports >= 1 && !response[4], $sformatf(
+                      "%0d captures reported the i_clk reset, last response %h", reports, response));
+  tdr_expect(REG_MISR_HI, 32'h0, "MISR_HI through the TDR after an i_clk reset");
+  env.apb.read_ok(REG_MISR_HI, word);
+  pl_tb_report::check(word == 0, $sformatf("APB MISR_HI %h after the TDR read", word));
 endtask
