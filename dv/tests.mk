@@ -11,17 +11,17 @@ TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 mode_random.1 mo
   errors.1 busy_requests.1 reset_traffic.1 abort.1 r1_interval.1 r1_apply_x.1 \
   r9_loc.1 r9_los.1 r9_es.1 x_unmasked.1 checker_selftest.1 \
   chan_topup.1 chan_topup.2 chan_topup_cube.1 chan_masks.1 chan_masks.2 chan_scanout.1 \
-  chan_refused.1 chan_abort.1 accept_all.1 \
+  chan_refused.1 chan_abort.1 chan_prologue_abort.1 accept_all.1 \
   corner_abort_window.1 corner_abort_sweep.1 corner_los_d1.1 corner_stagger_disabled.1 \
   corner_settle_bounds.1 corner_overhead.1 corner_short_interval.1 corner_reset_capture.1 \
   corner_tm_exit.1 corner_abort_sweep.2 corner_overhead.2 \
   tdr_regs.1 tdr_apply_abort.1 tdr_coherent.1 tdr_resets.1 tdr_resets.2 tdr_overrun.1 \
-  tdr_meet.1 tdr_meet.2 tdr_r7.1 tdr_r7.2
+  tdr_meet.1 tdr_meet.2 tdr_r7.1 tdr_r7.2 tdr_short_scans.1 tdr_hold_reset.1
 
 # The other builds run the first seed of each test whose features they have. A test that needs a
 # missing feature would only be refused at START, which chan_refused and accept_all check.
 NEEDS_HOLD_LATCH := r9_es.1
-NEEDS_DECOMP := chan_topup.1 chan_topup_cube.1 chan_scanout.1 chan_abort.1
+NEEDS_DECOMP := chan_topup.1 chan_topup_cube.1 chan_scanout.1 chan_abort.1 chan_prologue_abort.1
 NEEDS_DECOMP_MASK := chan_masks.1
 
 # The abort sweep masks the demonstrator chains to stay short. Without a mask unit it runs at
