@@ -43,7 +43,8 @@ class pl_tb_apb_driver;
                           output longint unsigned access_cycle, input longint unsigned at = 0);
     bit setup_now = 1'b0;
     if (at != 0) begin
-      if (probe.cycle >= at) $fatal(1, "APB access planned for cycle %0d, now %0d", at, probe.cycle);
+      if (probe.cycle >= at)
+        $fatal(1, "APB access planned for cycle %0d, now %0d", at, probe.cycle);
       setup_now = probe.cycle + 1 == at;
       while (probe.cycle + 1 < at - 1) next_cycle();
     end else begin

@@ -1199,7 +1199,9 @@ function void edge_access(bit [TDR_WIDTH-1:0] word);
   else if (addr == REG_ID) edge_model.rdata = BLOCK_ID;
   else if (addr == REG_CFG_SEED_LO && write) edge_model.seed_lo = data;
   else if (addr == REG_CFG_SEED_LO) edge_model.rdata = edge_model.seed_lo;
-  else pl_tb_report::error($sformatf("a chained scan reached address %h, which is not predicted", addr));
+  else
+    pl_tb_report::error($sformatf("a chained scan reached address %h, which is not predicted", addr
+                        ));
 endfunction
 
 // Update-DR left at edge e. A request is in flight up to and including its answer edge, and its
@@ -1253,7 +1255,7 @@ task automatic chain_scan(int unsigned bits, bit [TDR_WIDTH-1:0] tdi, string wha
   env.tap.step(1'b0, 1'b0, unused);
   tck_edge++;
   capture_edge = tck_edge;
-  chain_last = edge_capture(capture_edge);
+  chain_last   = edge_capture(capture_edge);
   for (int i = 0; i < int'(bits); i++) begin
     bit out;
     env.tap.step(i == int'(bits) - 1, tdi[i], out);
@@ -1287,7 +1289,9 @@ task automatic chain_idle(int unsigned count);
 endtask
 
 function bit [TDR_WIDTH-1:0] chain_request();
-  case ($urandom_range(2, 0))
+  case ($urandom_range(
+      2, 0
+  ))
     0: return pl_tb_tap::word(TDR_READ, REG_ID, $urandom, 1'($urandom));
     1: return pl_tb_tap::word(TDR_READ, REG_CFG_SEED_LO, $urandom, 1'($urandom));
     default: return pl_tb_tap::word(TDR_WRITE, REG_CFG_SEED_LO, $urandom, 1'($urandom));
@@ -1324,12 +1328,10 @@ task automatic chain_trial(int unsigned bits, int unsigned count);
     polls++;
   end while ((chain_last[0] || chain_last[2]) && polls < 4);
   chain_idle(1);
-  pl_tb_report::info($sformatf(
-                     "%0d scans of %0d bits after a whole word, %0d dropped as predicted",
-                     count,
-                     bits,
-                     chain_drops
-                     ));
+  pl_tb_report::info(
+      $sformatf(
+      "%0d scans of %0d bits after a whole word, %0d dropped as predicted", count, bits, chain_drops
+      ));
 endtask
 
 // Chained DR scans of one bit fall one edge further behind with each request until one is
@@ -1412,9 +1414,9 @@ task automatic tdr_hold_reset();
   cfg.max_patterns = 4;
   do begin
     env.randomize_valid(cfg);
-    cfg.divider = 4'(MAX_DIVIDER);
+    cfg.divider   = 4'(MAX_DIVIDER);
     cfg.chain_len = 9'(NUM_CHAINS);
-    cfg.compare = 1'b0;
+    cfg.compare   = 1'b0;
     cfg.post_randomize();
   end while (env.check_cfg(
       cfg
@@ -1424,7 +1426,8 @@ task automatic tdr_hold_reset();
   env.clear_irqs();
   enter_test_mode();
   plan = env.timing_model(cfg, env.probe.cycle + 24);
-  foreach (plan.strobes[j]) if (first_strobe == 0 && plan.strobes[j].compact) first_strobe = plan.strobes[j].cycle;
+  foreach (plan.strobes[j])
+    if (first_strobe == 0 && plan.strobes[j].compact) first_strobe = plan.strobes[j].cycle;
   tdr_set_checkers(cfg);
   env.apb.write(REG_CTRL, 32'h1 << CTRL_START, slverr, access, plan.start_cycle);
   env.wait_until(first_strobe + 64);
@@ -1438,11 +1441,9 @@ task automatic tdr_hold_reset();
     env.apb.read_ok(REG_MISR_LO, word);
     env.apb.read_ok(REG_MISR_HI, apb_high);
   end
-  pl_tb_report::check(tdr_high != 0 && apb_high != 0, $sformatf(
-                      "MISR high word in the run: %h through the TDR, %h through APB",
-                      tdr_high,
-                      apb_high
-                      ));
+  pl_tb_report::check(
+      tdr_high != 0 && apb_high != 0, $sformatf(
+      "MISR high word in the run: %h through the TDR, %h through APB", tdr_high, apb_high));
 
   // TRST resets the TCK side only
   env.tap.trst_reset();
@@ -1464,7 +1465,8 @@ task automatic tdr_hold_reset();
     else break;
   end
   pl_tb_report::check(reports >= 1 && !response[4], $sformatf(
-                      "%0d captures reported the i_clk reset, last response %h", reports, response));
+                      "%0d captures reported the i_clk reset, last response %h", reports, response
+                      ));
   tdr_expect(REG_MISR_HI, 32'h0, "MISR_HI through the TDR after an i_clk reset");
   env.apb.read_ok(REG_MISR_HI, word);
   pl_tb_report::check(word == 0, $sformatf("APB MISR_HI %h after the TDR read", word));

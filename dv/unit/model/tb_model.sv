@@ -595,13 +595,13 @@ module tb_model;
       expect_eq($sformatf("abort acting in %0d taken", x), m.aborted, acts);
       for (int r = 3; r <= 12; r++) begin
         bit sampled = r >= 4 && r <= 11 && (!acts || r <= x);
-        expect_eq($sformatf("abort acting in %0d, kind in run cycle %0d", x, r),
-                  m.chan_in_kind(m.abs_cycle(r)), sampled ? BEAT_SEED : BEAT_NONE);
+        expect_eq($sformatf("abort acting in %0d, kind in run cycle %0d", x, r), m.chan_in_kind(
+                  m.abs_cycle(r)), sampled ? BEAT_SEED : BEAT_NONE);
       end
       if (acts) begin
         expect_eq($sformatf("abort acting in %0d, no strobe", x), m.strobes.size(), 0);
-        expect_eq($sformatf("abort acting in %0d, BUSY clears", x), m.end_cycle,
-                  m.abs_cycle(x + 3));
+        expect_eq($sformatf("abort acting in %0d, BUSY clears", x), m.end_cycle, m.abs_cycle(x + 3
+                  ));
       end
     end
   endtask
