@@ -151,7 +151,9 @@ in the specification.
        beats of cycles 4 to 11. The text still asked for seed strobes after BUSY had cleared.
      - low
      - The beats up to the abort cycle *x* are sampled and none after it.
-     - No test aborts inside the prologue of a top-up run. Listed as a known issue.
+     - ``top-chan_prologue_abort`` (top-up runs in each launch mode with ABORT acting in every
+       run cycle from 3 to 12, strobes, beat kinds, pulses, outputs and STATUS in the last BUSY
+       cycle or the one after it against the model), ``unit-model``. Passing.
    * - C2
      - START through the TDR is served in one of two cycles, and the tester drives the beats
        from run cycle 4 on, one per cycle. Nothing the tester sees tells it which cycle before
@@ -168,14 +170,19 @@ in the specification.
      - medium
      - A waiting request is in flight, an Update-DR at the edge that takes an answer is dropped,
        and overrun at nominal clocks is stated for chained scans of at most one bit.
-     - ``top-tdr_overrun`` reaches overrun by stopping ``i_clk`` only. No test chains one-bit
-       scans. Listed as a known issue.
+     - ``top-tdr_short_scans`` (a whole-word request, then chains of 0 to 10 one-bit scans and
+       of two, three and 47-bit scans, every shifted-out bit predicted edge by edge from the
+       specification). Failing, listed as a known issue: a capture reports done with the answer
+       of an earlier request while a later one is in flight, so the one-bit chains turn into
+       no-op words and never reach the predicted overrun. Chains of two or more bits gave no
+       overrun.
    * - T2
      - TDR read of MISR_LO, then an ``i_clk`` reset, then a TDR read of MISR_HI. The text said
        it returns the high word of the earlier read, while the holding register is reset.
      - low
      - The high word is that of the last ``_LO`` read since the last ``i_clk`` reset, else 0.
-     - Not covered by a test.
+     - ``top-tdr_hold_reset`` (MISR_LO read in a run through both ports, TRST keeps the TDR's
+       high word, then ``i_rst_n`` alone, after which MISR_HI reads 0 through both). Passing.
    * - T3
      - APB writes a checkpoint entry in the cycle in which a TDR read of the same entry fetches
        it. The text gave the value of the serve cycle but named a fetch one cycle earlier.

@@ -204,8 +204,12 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
 * The reference model does not predict PATTERN in the middle of a run nor the order of two errors
   in one cycle. The top-level TDR test accepts a live MISR read that matches any model value
   within eight cycles of the access.
-* On a legal TAP path at 40 MHz the TDR overrun cannot occur; `top-tdr_overrun` reaches it by
-  stopping `i_clk`. An `i_clk` reset that overlaps `i_trst_n` may go unreported.
+* `top-tdr_short_scans` fails in every build and is listed in `dv/known_failures.txt`. A TDR
+  capture reports done with the answer of an earlier request while a later request is in flight,
+  where the interface specification (Test data register) sets done only for the last request.
+  Chained one-bit scans therefore turn into no-op words and never reach the overrun that the
+  specification predicts for them.
+* An `i_clk` reset that overlaps `i_trst_n` may go unreported.
 * The top-up stream files use L of 64 or less, so in `top-chan_topup_cube` every chain is masked
   and only the stimulus side (care bits, slices, beat kinds) is checked there.
 * The demonstrator confines its X sources to chains 14 and 15 by design. This is shown in
