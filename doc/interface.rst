@@ -892,9 +892,12 @@ Response word, captured:
 Update-DR hands a read or write to the ``i_clk`` side through a four-phase handshake: a request
 level beside a held data bus, answered by an acknowledge level beside a held answer bus, each level
 crossing through two-flop synchronizers. The request is taken at the rising TCK edge that leaves
-Update-DR. Capture-DR loads the response: done is set if the last request has been answered and
-not yet captured, busy if it is still in flight. Error, tag and read data read 0 unless done is
-set, and the read data of a write is 0. No-op words (op 0 and 3) never start an access or set
+Update-DR. Capture-DR loads the response. Done is set if a request has been answered since the
+last capture, and error, tag and read data then belong to the latest answered request. Busy is set
+if a request is in flight. Both are set when an answer was not captured before the next request
+was taken, and the tag tells which request the answer belongs to. An Update-DR that is dropped is
+no request and leaves both as they are. Error, tag and read data read 0 unless done is set, and
+the read data of a write is 0. No-op words (op 0 and 3) never start an access or set
 overrun.
 
 An Update-DR while a request is in flight is dropped and sets the sticky overrun flag. A request
@@ -933,9 +936,9 @@ Request timing
   A write takes effect at the end of cycle *s*, and a read returns the value in cycle *s*. So a
   read of MISR_LO includes every compacted strobe up to cycle *s* - 3 and none after it, a read
   of CYCLES_LO returns the run cycle counter of cycle *s*, and a read of STATUS returns its bits
-  in cycle *s*. MISR_HI and CYCLES_HI return the high word of cycle *s'*, where *s'* is the serve
-  cycle of the last TDR read of the matching ``_LO`` word since the last ``i_clk`` reset, and 0
-  if there was none. A CHECKPOINT read fetches its word in cycle *s* - 1, and an APB write to the
+  in cycle *s*. MISR_HI, CYCLES_HI and SIG_HI return the high word of cycle *s'*, where *s'* is
+  the serve cycle of the last TDR read of the matching ``_LO`` word since the last ``i_clk``
+  reset, and 0 if there was none. ``i_trst_n`` leaves these words as they are. A CHECKPOINT read fetches its word in cycle *s* - 1, and an APB write to the
   same entry in that cycle is forwarded, so the read still returns the word of cycle *s*.
 
 Answer timing
