@@ -938,8 +938,9 @@ Request timing
   of CYCLES_LO returns the run cycle counter of cycle *s*, and a read of STATUS returns its bits
   in cycle *s*. MISR_HI, CYCLES_HI and SIG_HI return the high word of cycle *s'*, where *s'* is
   the serve cycle of the last TDR read of the matching ``_LO`` word since the last ``i_clk``
-  reset, and 0 if there was none. ``i_trst_n`` leaves these words as they are. A CHECKPOINT read fetches its word in cycle *s* - 1, and an APB write to the
-  same entry in that cycle is forwarded, so the read still returns the word of cycle *s*.
+  reset, and 0 if there was none. ``i_trst_n`` leaves these words as they are. A CHECKPOINT read
+  fetches its word in cycle *s* - 1, and an APB write to the same entry in that cycle is
+  forwarded, so the read still returns the word of cycle *s*.
 
 Answer timing
   The acknowledge rises at the end of cycle *s* and crosses two TCK flops. At 40 MHz TCK and
