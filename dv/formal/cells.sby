@@ -14,11 +14,10 @@ cover: depth 6
 smtbmc yices
 
 [script]
-latch: read_slang -D FORMAL pl_lbist_scan_cell.sv pl_lbist_scan_reg.sv pl_formal_cells.sv --top pl_formal_cells -G HOLD_LATCH_EN=1
-plain: read_slang -D FORMAL pl_lbist_scan_cell.sv pl_lbist_scan_reg.sv pl_formal_cells.sv --top pl_formal_cells -G HOLD_LATCH_EN=0
+latch: read_slang -D FORMAL -f rtl/pl_lbist_cells.f pl_formal_cells.sv --top pl_formal_cells -G HOLD_LATCH_EN=1
+plain: read_slang -D FORMAL -f rtl/pl_lbist_cells.f pl_formal_cells.sv --top pl_formal_cells -G HOLD_LATCH_EN=0
 prep -top pl_formal_cells
 
 [files]
-../../rtl/cells/pl_lbist_scan_cell.sv
-../../rtl/cells/pl_lbist_scan_reg.sv
+rtl ../../rtl
 pl_formal_cells.sv

@@ -14,12 +14,10 @@ cover: depth 8
 smtbmc yices
 
 [script]
-detect: read_slang -D FORMAL pl_lbist_pkg.sv pl_lbist_tables_pkg.sv pl_lbist_compactor.sv pl_formal_compactor.sv --top pl_formal_compactor -G MASKED_ONLY=0
-masked: read_slang -D FORMAL pl_lbist_pkg.sv pl_lbist_tables_pkg.sv pl_lbist_compactor.sv pl_formal_compactor.sv --top pl_formal_compactor -G MASKED_ONLY=1
+detect: read_slang -D FORMAL -f rtl/pl_lbist.f pl_formal_compactor.sv --top pl_formal_compactor -G MASKED_ONLY=0
+masked: read_slang -D FORMAL -f rtl/pl_lbist.f pl_formal_compactor.sv --top pl_formal_compactor -G MASKED_ONLY=1
 prep -top pl_formal_compactor
 
 [files]
-../../rtl/pkg/pl_lbist_pkg.sv
-../../rtl/pkg/pl_lbist_tables_pkg.sv
-../../rtl/pl_lbist_compactor.sv
+rtl ../../rtl
 pl_formal_compactor.sv

@@ -4,12 +4,19 @@ module pl_formal_clkctl
 #(
     parameter int unsigned SE_PIPE_STAGES = 2,
     parameter int unsigned HU_PIPE_STAGES = 2,
-    // Optional restrictions of the run, 0 leaves the field free
+    // Optional restrictions of the run, 0 leaves the field free up to its legal limit
     parameter int unsigned MODE_PLUS_ONE = 0,
-    parameter int unsigned DIVIDER = 0,
-    parameter int unsigned CHAIN_LEN = 0,
-    parameter int unsigned PATTERNS = 0,
-    parameter bit TOPUP_FREE = 1'b1
+    parameter int unsigned DIVIDER_MAX = 0,
+    parameter int unsigned CHAIN_LEN_MAX = 0,
+    parameter int unsigned PATTERNS_MIN = 0,
+    // At 1, the capture window is the preset of the mode below
+    parameter bit PRESET_WINDOW = 1'b0,
+    parameter bit TOPUP_FREE = 1'b1,
+    parameter bit ABORT_FREE = 1'b1,
+    // Property groups: bit 0 the settle, gating and hold-update rules, bit 1 the capture events
+    parameter bit [1:0] CHECKS = 2'b11,
+    // At 1, one assertion fails once a run of two patterns has been seen whole
+    parameter bit REACH = 1'b0
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -22,9 +29,15 @@ module pl_formal_clkctl
 );
 
   localparam logic [NUM_DOMAINS-1:0] ALL = '1;
-  localparam int unsigned STAMP_W = 8;
-  localparam int unsigned COUNT_W = 10;
   localparam int unsigned MAX_PATTERNS = 2;
+  localparam int unsigned LEN_LIMIT = (CHAIN_LEN_MAX == 0) ? MAX_CHAIN_LEN : CHAIN_LEN_MAX;
+  localparam int unsigned DIV_LIMIT = (DIVIDER_MAX == 0) ? MAX_DIVIDER : DIVIDER_MAX;
+  localparam int unsigned PATTERNS_LOW = (PATTERNS_MIN == 0) ? 1 : PATTERNS_MIN;
+  // Shift counts saturate above the longest legal ES pattern
+  localparam int unsigned COUNT_W = $clog2(2 * LEN_LIMIT + 2);
+  localparam int unsigned RUN_CYCLE_W = 3;
+  // Distances between events in cycles, saturating well above the largest spacing
+  localparam int unsigned GAP_W = 3;
   localparam int unsigned RUN_END_DELAY = DONE_LATENCY;
 
   logic init_r = 1'b1;
@@ -50,6 +63,33 @@ module pl_formal_clkctl
   assign run   = !i_rst_n ? i_run : run_r;
   assign pat   = !i_rst_n ? i_pat : pat_r;
   assign sched = !i_rst_n ? i_sched : sched_r;
+
+  // Window presets with domains 0 and 1 staggered and 2 and 3 disabled, placed as the
+  // specification places them, with the overhead at most 12 at D = 1
+  logic preset_match;
+
+  always_comb begin
+    unique case (pat.mode)
+      MODE_LOC: begin
+        preset_match = pat.domain_en == 4'b0011 && pat.spacing_m1[0] == 2'd1
+            && pat.spacing_m1[1] == 2'd0 && sched.launch_offset[1] == 5'd4
+            && pat.se_settle == 3'd2 && pat.hu_settle == 3'd1;
+      end
+      MODE_LOS: begin
+        preset_match = pat.domain_en == 4'b0011 && pat.spacing_m1[0] == 2'd2
+            && pat.spacing_m1[1] == 2'd1 && sched.launch_offset[1] == 5'd6
+            && pat.se_settle == 3'd1 && pat.hu_settle == 3'd0;
+      end
+      default: begin
+        preset_match = pat.domain_en == 4'b0011 && pat.spacing_m1[0] == 2'd1
+            && pat.spacing_m1[1] == 2'd1 && sched.launch_offset[1] == 5'd4
+            && pat.se_settle == 3'd1 && pat.hu_settle == 3'd1;
+      end
+    endcase
+    preset_match = preset_match && pat.stagger_en && sched.launch_offset[0] == '0
+        && pat.spacing_m1[2] == '0 && pat.spacing_m1[3] == '0 && sched.launch_offset[2] == '0
+        && sched.launch_offset[3] == '0;
+  end
 
   // Configuration rules of the specification
   logic [3:0] spacing        [NUM_DOMAINS];
@@ -134,19 +174,18 @@ module pl_formal_clkctl
   assign cfg_legal = pat.mode != MODE_RSV && pat.divider >= DIV_W'(1)
       && pat.divider <= DIV_W'(MAX_DIVIDER) && pat.domain_en != '0 && stagger_ok && settle_ok
       && 6'(sched.window) == window_need && overhead <= 6'(MAX_OVERHEAD)
-      && run.chain_len >= CHAIN_LEN_W'(5) && run.chain_len <= CHAIN_LEN_W'(MAX_CHAIN_LEN)
-      && run.pattern_count >= PATTERN_W'(1) && run.pattern_count <= PATTERN_W'(MAX_PATTERNS)
+      && run.chain_len >= CHAIN_LEN_W'(MIN_LOAD_LEN) && run.chain_len <= CHAIN_LEN_W'(LEN_LIMIT)
+      && run.pattern_count >= PATTERN_W'(PATTERNS_LOW)
+      && run.pattern_count <= PATTERN_W'(MAX_PATTERNS)
       && (MODE_PLUS_ONE == 0 || pat.mode == launch_mode_e'(MODE_PLUS_ONE - 1))
-      && (DIVIDER == 0 || pat.divider == DIV_W'(DIVIDER))
-      && (CHAIN_LEN == 0 || run.chain_len == CHAIN_LEN_W'(CHAIN_LEN))
-      && (PATTERNS == 0 || run.pattern_count == PATTERN_W'(PATTERNS))
-      && (TOPUP_FREE || !run.topup_en);
+      && pat.divider <= DIV_W'(DIV_LIMIT) && (TOPUP_FREE || !run.topup_en)
+      && (!PRESET_WINDOW || preset_match);
 
   // Sequencer model
   logic                        test_mode_r;
   logic                        started_r;
   logic                        busy_r;
-  logic      [    STAMP_W-1:0] run_cycle_r;
+  logic      [RUN_CYCLE_W-1:0] run_cycle_r;
   logic                        start_now;
   logic                        run_start;
   logic                        run_abort;
@@ -178,14 +217,14 @@ module pl_formal_clkctl
   logic      [NUM_DOMAINS-1:0] hold_update;
 
   assign start_now = tm_ready && !started_r;
-  assign run_start = busy_r && run_cycle_r == STAMP_W'(RUN_CHECK_CYCLES);
-  assign run_abort = i_abort && busy_r && !aborted_r && run_cycle_r > STAMP_W'(RUN_CHECK_CYCLES);
+  assign run_start = busy_r && run_cycle_r == RUN_CYCLE_W'(RUN_CHECK_CYCLES);
+  assign run_abort = ABORT_FREE && i_abort && busy_r && !aborted_r && run_cycle_r > RUN_CYCLE_W'(RUN_CHECK_CYCLES);
   assign final_last = strobe && strobe_last && strobe_tag.kind == LOAD_FINAL;
   assign last_pattern = 24'(issue_pattern_r) + 1'b1 == run.pattern_count;
   assign pattern_last_step = (pat.mode == MODE_ES) ? issue_step_r == 2'd3 : issue_step_r == 2'd1;
 
   assign cmd_valid = busy_r && !aborted_r && !run_abort && !issue_done_r
-      && run_cycle_r > STAMP_W'(RUN_CHECK_CYCLES) && (!wait_cap_r || cap_start);
+      && run_cycle_r > RUN_CYCLE_W'(RUN_CHECK_CYCLES) && (!wait_cap_r || cap_start);
 
   // Command of the current issue position
   always_comb begin
@@ -250,7 +289,7 @@ module pl_formal_clkctl
         started_r   <= 1'b1;
         busy_r      <= 1'b1;
         run_cycle_r <= '0;
-      end else if (busy_r && run_cycle_r != '1) begin
+      end else if (busy_r && run_cycle_r <= RUN_CYCLE_W'(RUN_CHECK_CYCLES)) begin
         run_cycle_r <= run_cycle_r + 1'b1;
       end
 
@@ -333,40 +372,60 @@ module pl_formal_clkctl
   end
 
   // Cell-side bookkeeping per domain
-  logic [STAMP_W-1:0] cycle_r;
   logic [NUM_DOMAINS-1:0] pulse;
   logic [NUM_DOMAINS-1:0] se_prev_r;
   logic [NUM_DOMAINS-1:0] hu_prev_r;
   logic [NUM_DOMAINS-1:0] se_fall;
   logic [NUM_DOMAINS-1:0] se_rise;
   logic [NUM_DOMAINS-1:0] hu_rise;
+  logic [NUM_DOMAINS-1:0] shift_pulse;
+  logic [NUM_DOMAINS-1:0] low_pulse;
+  logic [NUM_DOMAINS-1:0] launch_pulse;
+  logic [NUM_DOMAINS-1:0] hu_launch;
   logic [2:0] se_age_r[NUM_DOMAINS];
   logic [2:0] hu_age_r[NUM_DOMAINS];
   logic [2:0] se_age[NUM_DOMAINS];
   logic [2:0] hu_age[NUM_DOMAINS];
   logic [1:0] low_pulses_r[NUM_DOMAINS];
   logic [1:0] hu_rises_r[NUM_DOMAINS];
-  logic [STAMP_W-1:0] launch_cycle_r[NUM_DOMAINS];
-  logic [STAMP_W-1:0] capture_cycle_r[NUM_DOMAINS];
-  logic [STAMP_W-1:0] shift_cycle_r[NUM_DOMAINS];
-  logic [STAMP_W-1:0] fall_cycle_r[NUM_DOMAINS];
-  logic [STAMP_W-1:0] hu_rise_cycle_r[NUM_DOMAINS];
+  logic [1:0] events_r[NUM_DOMAINS];
   logic [COUNT_W-1:0] shifts_r[NUM_DOMAINS];
   logic [COUNT_W-1:0] shifts_at_fall_r[NUM_DOMAINS];
   logic [COUNT_W-1:0] load_shifts;
+  logic [NUM_DOMAINS-1:0] window_pulses_ok;
+  logic [NUM_DOMAINS-1:0] window_spacing_ok;
+  logic [NUM_DOMAINS-1:0] window_shifts_ok;
   logic [NUM_DOMAINS-1:0] window_ok;
   logic [NUM_DOMAINS-1:0] window_empty;
-  logic [NUM_DOMAINS-1:0] windows_seen_r;
+  logic [NUM_DOMAINS-1:0] event_judged;
+
+  // Cycles since the launch pulse, the last shift and the hold-update rise, and the same
+  // distances taken at the last low pulse and at the scan-enable fall
+  logic [GAP_W-1:0] since_launch_r[NUM_DOMAINS];
+  logic [GAP_W-1:0] since_shift_r[NUM_DOMAINS];
+  logic [GAP_W-1:0] since_hu_rise_r[NUM_DOMAINS];
+  logic [GAP_W-1:0] launch_gap_r[NUM_DOMAINS];
+  logic [GAP_W-1:0] shift_gap_r[NUM_DOMAINS];
+  logic [GAP_W-1:0] hu_rise_gap_r[NUM_DOMAINS];
+  logic [GAP_W-1:0] fall_gap_r[NUM_DOMAINS];
+
+  function automatic logic [GAP_W-1:0] gap_step(input logic [GAP_W-1:0] gap);
+    return (gap == '1) ? gap : gap + 1'b1;
+  endfunction
 
   assign pulse = clk_gate_en;
   assign se_fall = se_prev_r & ~se_cell;
   assign se_rise = ~se_prev_r & se_cell;
   assign hu_rise = ~hu_prev_r & hu_cell;
+  assign shift_pulse = pulse & se_cell;
+  assign low_pulse = pulse & ~se_cell;
+  assign hu_launch = hu_rise & ~se_cell;
   assign load_shifts = (pat.mode == MODE_ES) ? COUNT_W'(2) * COUNT_W'(run.chain_len)
       : COUNT_W'(run.chain_len);
 
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
+      launch_pulse[d] = low_pulse[d] && (se_fall[d] || low_pulses_r[d] == '0);
       se_age[d] = (se_cell[d] != se_prev_r[d]) ? '0 : (se_age_r[d] == '1) ? '1 : se_age_r[d] + 1'b1;
       hu_age[d] = (hu_cell[d] != hu_prev_r[d]) ? '0 : (hu_age_r[d] == '1) ? '1 : hu_age_r[d] + 1'b1;
     end
@@ -374,57 +433,58 @@ module pl_formal_clkctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cycle_r <= '0;
       se_prev_r <= '0;
       hu_prev_r <= ALL;
-      windows_seen_r <= '0;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         se_age_r[d] <= '1;
         hu_age_r[d] <= '1;
         low_pulses_r[d] <= '0;
         hu_rises_r[d] <= '0;
+        events_r[d] <= '0;
         shifts_r[d] <= '0;
         shifts_at_fall_r[d] <= '0;
-        launch_cycle_r[d] <= '0;
-        capture_cycle_r[d] <= '0;
-        shift_cycle_r[d] <= '0;
-        fall_cycle_r[d] <= '0;
-        hu_rise_cycle_r[d] <= '0;
+        since_launch_r[d] <= '1;
+        since_shift_r[d] <= '1;
+        since_hu_rise_r[d] <= '1;
+        launch_gap_r[d] <= '1;
+        shift_gap_r[d] <= '1;
+        hu_rise_gap_r[d] <= '1;
+        fall_gap_r[d] <= '1;
       end
     end else begin
-      cycle_r   <= cycle_r + 1'b1;
       se_prev_r <= se_cell;
       hu_prev_r <= hu_cell;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         se_age_r[d] <= se_age[d];
         hu_age_r[d] <= hu_age[d];
-        if (se_rise[d]) windows_seen_r[d] <= 1'b1;
+        if (se_rise[d] && started_r && events_r[d] != '1) events_r[d] <= events_r[d] + 1'b1;
 
         // Shifts of the loads before a capture event
         if (run_start) shifts_r[d] <= '0;
         else if (se_rise[d]) shifts_r[d] <= COUNT_W'(pulse[d]);
-        else if (pulse[d] && se_cell[d] && shifts_r[d] != '1) shifts_r[d] <= shifts_r[d] + 1'b1;
-        if (pulse[d] && se_cell[d]) shift_cycle_r[d] <= cycle_r;
+        else if (shift_pulse[d] && shifts_r[d] != '1) shifts_r[d] <= shifts_r[d] + 1'b1;
+
+        since_launch_r[d] <= launch_pulse[d] ? GAP_W'(1) : gap_step(since_launch_r[d]);
+        since_shift_r[d] <= shift_pulse[d] ? GAP_W'(1) : gap_step(since_shift_r[d]);
+        since_hu_rise_r[d] <= hu_launch[d] ? GAP_W'(1) : gap_step(since_hu_rise_r[d]);
 
         // Pulses and hold-update rises while scan enable is low
         if (se_fall[d]) begin
-          fall_cycle_r[d] <= cycle_r;
+          fall_gap_r[d] <= since_shift_r[d];
           shifts_at_fall_r[d] <= shifts_r[d];
           low_pulses_r[d] <= '0;
           hu_rises_r[d] <= '0;
         end
-        if (!se_cell[d]) begin
-          if (pulse[d]) begin
-            if ((se_fall[d] ? 2'd0 : low_pulses_r[d]) == 2'd0) launch_cycle_r[d] <= cycle_r;
-            capture_cycle_r[d] <= cycle_r;
-            if (se_fall[d]) low_pulses_r[d] <= 2'd1;
-            else if (low_pulses_r[d] != '1) low_pulses_r[d] <= low_pulses_r[d] + 1'b1;
-          end
-          if (hu_rise[d]) begin
-            hu_rise_cycle_r[d] <= cycle_r;
-            if (se_fall[d]) hu_rises_r[d] <= 2'd1;
-            else if (hu_rises_r[d] != '1) hu_rises_r[d] <= hu_rises_r[d] + 1'b1;
-          end
+        if (low_pulse[d]) begin
+          launch_gap_r[d] <= launch_pulse[d] ? '0 : since_launch_r[d];
+          shift_gap_r[d] <= since_shift_r[d];
+          hu_rise_gap_r[d] <= hu_launch[d] ? '0 : since_hu_rise_r[d];
+          if (se_fall[d]) low_pulses_r[d] <= 2'd1;
+          else if (low_pulses_r[d] != '1) low_pulses_r[d] <= low_pulses_r[d] + 1'b1;
+        end
+        if (hu_launch[d]) begin
+          if (se_fall[d]) hu_rises_r[d] <= 2'd1;
+          else if (hu_rises_r[d] != '1) hu_rises_r[d] <= hu_rises_r[d] + 1'b1;
         end
       end
     end
@@ -433,25 +493,24 @@ module pl_formal_clkctl
   // Capture event of one domain, judged when its scan enable rises again
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
+      event_judged[d] = se_rise[d] && started_r;
       window_empty[d] = low_pulses_r[d] == '0 && hu_rises_r[d] == '0;
+      window_shifts_ok[d] = shifts_at_fall_r[d] == load_shifts;
       unique case (pat.mode)
         MODE_LOC: begin
-          window_ok[d] = low_pulses_r[d] == 2'd2
-              && capture_cycle_r[d] - launch_cycle_r[d] == STAMP_W'(spacing[d])
-              && shifts_at_fall_r[d] == load_shifts;
+          window_pulses_ok[d]  = low_pulses_r[d] == 2'd2;
+          window_spacing_ok[d] = launch_gap_r[d] == GAP_W'(spacing[d]);
         end
         MODE_LOS: begin
-          window_ok[d] = low_pulses_r[d] == 2'd1
-              && capture_cycle_r[d] - shift_cycle_r[d] == STAMP_W'(spacing[d])
-              && fall_cycle_r[d] == shift_cycle_r[d] + 1'b1
-              && shifts_at_fall_r[d] == load_shifts;
+          window_pulses_ok[d]  = low_pulses_r[d] == 2'd1;
+          window_spacing_ok[d] = shift_gap_r[d] == GAP_W'(spacing[d]) && fall_gap_r[d] == GAP_W'(1);
         end
         default: begin
-          window_ok[d] = low_pulses_r[d] == 2'd1 && hu_rises_r[d] == 2'd1
-              && capture_cycle_r[d] - hu_rise_cycle_r[d] == STAMP_W'(spacing[d]) - 1'b1
-              && shifts_at_fall_r[d] == load_shifts;
+          window_pulses_ok[d]  = low_pulses_r[d] == 2'd1 && hu_rises_r[d] == 2'd1;
+          window_spacing_ok[d] = hu_rise_gap_r[d] == GAP_W'(spacing[d]) - 1'b1;
         end
       endcase
+      window_ok[d] = window_pulses_ok[d] && window_spacing_ok[d] && window_shifts_ok[d];
     end
   end
 
@@ -460,9 +519,8 @@ module pl_formal_clkctl
     if (init_r) begin
       m_reset_first : assume (!i_rst_n);
     end
-    if (!i_rst_n) begin
-      m_config_legal : assume (cfg_legal);
-    end
+    // The held copy is legal in every cycle, which keeps unreachable copies out of induction
+    m_config_legal : assume (cfg_legal);
   end
 
 `ifdef FORMAL
@@ -477,22 +535,26 @@ module pl_formal_clkctl
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     always_ff @(posedge i_clk) begin
       if (!init_r && i_rst_n) begin
-        if (pulse[d]) begin
+        if (CHECKS[0] && pulse[d]) begin
           a_se_settle : assert (6'(se_age[d]) >= se_settle);
           a_hu_settle : assert (6'(hu_age[d]) >= hu_settle);
         end
-        if (tm_active && pulse[d] && !pat.domain_en[d]) begin
+        if (CHECKS[0] && tm_active && pulse[d] && !pat.domain_en[d]) begin
           a_disabled_no_capture : assert (se_cell[d]);
         end
-        if (tm_active && pulse[d] && se_cell[d] && pat.mode == MODE_ES) begin
+        if (CHECKS[0] && tm_active && pulse[d] && se_cell[d] && pat.mode == MODE_ES) begin
           a_opaque_in_shift : assert (!hu_cell[d]);
         end
-        if (pat.mode != MODE_ES) begin
+        if (CHECKS[0] && pat.mode != MODE_ES) begin
           a_hold_high : assert (hu_cell[d]);
         end
-        if (se_rise[d] && started_r) begin
-          a_capture_event :
-          assert (pat.domain_en[d] && (window_ok[d] || (aborted_r && window_empty[d])));
+        if (CHECKS[1] && event_judged[d]) begin
+          a_event_enabled : assert (pat.domain_en[d]);
+          a_event_pulses : assert (window_pulses_ok[d] || (aborted_r && window_empty[d]));
+        end
+        if (CHECKS[1] && event_judged[d] && window_pulses_ok[d]) begin
+          a_event_spacing : assert (window_spacing_ok[d]);
+          a_event_shifts : assert (window_shifts_ok[d]);
         end
       end
     end
@@ -543,21 +605,67 @@ module pl_formal_clkctl
     a_opaque_in_shift_sva :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || init_r)
         tm_active && pulse[d] && se_cell[d] && pat.mode == MODE_ES |-> !hu_cell[d]);
-    a_capture_event_sva :
+    a_hold_high_sva :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || init_r)
-        se_rise[d] && started_r |->
-        pat.domain_en[d] && (window_ok[d] || (aborted_r && window_empty[d])));
+        pat.mode != MODE_ES |-> hu_cell[d]);
+    a_event_enabled_sva :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || init_r)
+        event_judged[d] |-> pat.domain_en[d]);
+    a_event_pulses_sva :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || init_r)
+        event_judged[d] |-> window_pulses_ok[d] || (aborted_r && window_empty[d]));
+    a_event_spacing_sva :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || init_r)
+        event_judged[d] && window_pulses_ok[d] |-> window_spacing_ok[d]);
+    a_event_shifts_sva :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || init_r)
+        event_judged[d] && window_pulses_ok[d] |-> window_shifts_ok[d]);
   end
 `endif
 
   // Reachability
+  logic longest_run;
+
+  assign longest_run = run.pattern_count == PATTERN_W'(MAX_PATTERNS)
+      && run.chain_len == CHAIN_LEN_W'(LEN_LIMIT) && pat.divider == DIV_W'(DIV_LIMIT);
+
   always_ff @(posedge i_clk) begin
     if (!init_r && i_rst_n) begin
       c_window : cover (se_rise[0] && window_ok[0] && tm_active);
       c_window_stagger :
       cover (se_rise[1] && window_ok[1] && pat.stagger_en && sched.launch_offset[1] != '0);
-      c_aborted_window : cover (se_rise[2] && window_ok[2] && aborted_r);
+      c_aborted_window : cover (se_rise[0] && window_ok[0] && aborted_r);
       c_run_end : cover (started_r && !busy_r && !aborted_r);
+
+      // Second pattern at the longest load and divider of the task
+      c_second_window :
+      cover (se_rise[0] && window_ok[0] && events_r[0] == 2'd1 && longest_run);
+      c_second_boundary :
+      cover (cmd_valid && cmd_ready && cmd.tag.kind == LOAD_FINAL && longest_run);
+      c_second_run_end : cover (started_r && !busy_r && !aborted_r && longest_run);
+    end
+  end
+
+  // The same events in one run, for an engine without cover support. A counterexample to
+  // a_reach_all is a trace of a whole run that reaches all of them.
+  localparam int unsigned REACH_W = 6;
+  logic [REACH_W-1:0] reach_now;
+  logic [REACH_W-1:0] reached_r;
+
+  assign reach_now = {
+    started_r && !busy_r && !aborted_r && longest_run,
+    cmd_valid && cmd_ready && cmd.tag.kind == LOAD_FINAL && longest_run,
+    se_rise[1] && window_ok[1] && events_r[1] == 2'd1 && longest_run,
+    se_rise[0] && window_ok[0] && events_r[0] == 2'd1 && longest_run,
+    se_rise[1] && window_ok[1] && pat.stagger_en && sched.launch_offset[1] != '0,
+    se_rise[0] && window_ok[0]
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reached_r <= '0;
+    else reached_r <= reached_r | reach_now;
+    if (REACH && !init_r && i_rst_n) begin
+      a_reach_all : assert (reached_r != '1);
     end
   end
 

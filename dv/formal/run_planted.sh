@@ -20,8 +20,15 @@ while IFS='|' read -r name sby task file expression; do
   mkdir -p "$copy/dv"
   cp -r "$root/rtl" "$copy/rtl"
   cp -r "$root/dv/formal" "$copy/dv/formal"
-  sed -i -e "$expression" "$copy/$file"
-  if cmp -s "$root/$file" "$copy/$file"; then
+  # The file may be a pattern, so that a unit split over several files needs no new line
+  changed=0
+  for target in "$copy"/$file; do
+    [ -f "$target" ] || continue
+    original=$root/${target#"$copy"/}
+    sed -i -e "$expression" "$target"
+    cmp -s "$original" "$target" || changed=1
+  done
+  if [ $changed -eq 0 ]; then
     echo "planted $name: NOT APPLIED (the sed expression matched nothing in $file)"
     missed=1
     continue
