@@ -11,7 +11,9 @@ es_pair_reach reach
 
 [options]
 one: mode bmc
-one: depth 40
+loc_bmc: depth 38
+los_bmc: depth 38
+es_bmc: depth 39
 pair: mode bmc
 reach: mode bmc
 loc_pair_bmc: depth 72

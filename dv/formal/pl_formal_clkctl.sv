@@ -519,8 +519,9 @@ module pl_formal_clkctl
     if (init_r) begin
       m_reset_first : assume (!i_rst_n);
     end
-    // The held copy is legal in every cycle, which keeps unreachable copies out of induction
-    m_config_legal : assume (cfg_legal);
+    if (!i_rst_n) begin
+      m_config_legal : assume (cfg_legal);
+    end
   end
 
 `ifdef FORMAL

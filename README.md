@@ -87,7 +87,7 @@ kyupy among them).
 | `make encode` | the top-up encoding measurement alone |
 | `make tfcov` | transition-fault coverage of the demonstrator over the whole fault list, ES against LOC |
 | `make coverage` | line and branch coverage of `rtl/` over the unit tests and the default build's top-level tests, and the test plan's cover points |
-| `make formal` | the SymbiYosys proofs, four at a time |
+| `make formal` | the SymbiYosys proofs and bounded checks, `FORMAL_JOBS` at a time (3 by default), with one result line per task in `build/results/formal.txt` |
 | `make equiv` | eqy proof that the wrapped demonstrator partition with test mode off is the functional design |
 | `make synth` | synthesis and slow-corner timing with the OpenROAD flow on ASAP7 |
 | `make pnr` | the whole block through the OpenROAD flow to a routed layout, then `make pnr-report` (every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners) |
@@ -98,11 +98,12 @@ The test command of the continuous integration (`.ci/run`, after it has installe
 and built the Python environment) is:
 
 ```
+make formal FORMAL_JOBS=3 &
 make lint elab test mutants TEST_JOBS=$(nproc) MUTANT_JOBS=$(nproc)
 ```
 
-`make coverage`, `make formal`, `make equiv`, `make synth`, `make pnr` and the gate-level targets
-run outside CI.
+The formal run goes beside the others and fails CI like them. `make coverage`, `make equiv`,
+`make synth`, `make pnr` and the gate-level targets run outside CI.
 
 ## Measured results
 
@@ -176,10 +177,18 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
   delay. Modelling the neighbours' clock delay would remove them; it is not done.
 * The routed-net check of `make pnr-report` counts a net as routed when it has any wire, so a
   partly routed net would pass it.
-* `make coverage`, `make formal` and `make equiv` are not part of CI. Their figures come from
-  single runs: coverage on the tree before the top-level TDR tests, formal in an earlier release,
-  equivalence on this release. The clock-controller proof is bounded at depth 40 for D = 1 and
-  L = 5 with one pattern.
+* `make coverage` and `make equiv` are not part of CI. Their figures come from single runs:
+  coverage on the tree before the top-level TDR tests, equivalence on this release.
+* The pulse-count, spacing and settle rules of the clock controller are bounded, not proved.
+  Neither abc pdr nor k-induction closed them in ten minutes. Every accepted window is checked for
+  one pattern only (D = 1, L = 5, depth 38 in LOC and LOS and 39 in ES). Two patterns and the final unload are checked at
+  D = 1 and 2 and L = 5 for one preset window per mode (depths 72, 69 and 92). Larger dividers,
+  longer chains, top-up and free windows over two patterns run only in simulation (`unit-formal`).
+* When abc finds a counterexample, this Yosys release fails to convert its trace, so sby ends
+  with ERROR. `make formal` takes the engine's own result and frame, and the reachability tasks
+  that stand in for cover points give a frame without a waveform.
+* The formal times were measured with `FORMAL_JOBS=2` while a layout loaded the machine, not with
+  the three jobs of CI on an idle machine.
 * The test-off equivalence is proved for the default build only (`HOLD_LATCH_EN` = 1, two
   pipeline stages). It assumes the clock-gate latches and the distribution pipelines hold their
   functional values, which they reach after reset. eqy's `sat` strategy reported a planted bug as
