@@ -126,7 +126,9 @@ as written there.
 | cover points of the test plan | all hit | 57 of 59, in the same run; the TCK read of the signature mid-run and a run with no static mask were not hit then | `make coverage` |
 | test-off equivalence of the demonstrator partition | proved | proved, 703 of 703 partitions, default build | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved | `make formal` |
-| pulse-count, spacing and settle rules | proved | bounded proof, depth 40, D = 1 and L = 5 | `make formal` |
+| pulse-count, spacing and settle rules, one pattern, every accepted window | proved | bounded, D = 1, L = 5, depth 38 (LOC, LOS) and 39 (ES), which ends the first capture event of every window | `make formal` |
+| pulse-count, spacing and settle rules, two patterns and the final unload | proved | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES); the second capture event, the final unload at the second pattern boundary and the run end reached by frames 69, 66 and 89 | `make formal` |
+| formal run, 17 tasks | CI aims at half an hour | 17 passed, 0 failed; 20 minutes with `FORMAL_JOBS=2` on the machine loaded by a layout, longest task `loc_bmc` 773 s | `make formal` |
 | worst setup slack at 320 MHz, ASAP7 slow corner | no negative slack | +1456.3 ps before placement, ideal clocks; TCK paths +19676.5 ps, clock-crossing paths +2855.2 ps | `make synth` |
 | cells and area of the default build | | 35,605 cells after synthesis; 39,641 instances and 5,283 um2 in a 12,165 um2 core after global routing of an earlier commit | `make synth`, `make pnr` |
 | routed layout, DRC and slack at WC and BC | every net routed, 0 DRC, no negative slack | not finished: 3,255 router violations left at 90% of the second detailed-routing pass, see Known issues | `make pnr` |
@@ -179,11 +181,12 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
   partly routed net would pass it.
 * `make coverage` and `make equiv` are not part of CI. Their figures come from single runs:
   coverage on the tree before the top-level TDR tests, equivalence on this release.
-* The pulse-count, spacing and settle rules of the clock controller are bounded, not proved.
-  Neither abc pdr nor k-induction closed them in ten minutes. Every accepted window is checked for
-  one pattern only (D = 1, L = 5, depth 38 in LOC and LOS and 39 in ES). Two patterns and the final unload are checked at
-  D = 1 and 2 and L = 5 for one preset window per mode (depths 72, 69 and 92). Larger dividers,
-  longer chains, top-up and free windows over two patterns run only in simulation (`unit-formal`).
+* The pulse-count, spacing and settle rules of the clock controller are bounded, not proved. abc
+  pdr did not close them in seven minutes, and k-induction was not tried. Every accepted window is
+  checked for one pattern only (D = 1, L = 5, depth 38 in LOC and LOS and 39 in ES). Two patterns
+  and the final unload are checked at D = 1 and 2 and L = 5 for one preset window per mode (depths
+  72, 69 and 92). Larger dividers, longer chains, top-up and free windows over two patterns run
+  only in simulation (`unit-formal`).
 * When abc finds a counterexample, this Yosys release fails to convert its trace, so sby ends
   with ERROR. `make formal` takes the engine's own result and frame, and the reachability tasks
   that stand in for cover points give a frame without a waveform.
