@@ -89,7 +89,7 @@ kyupy among them).
 | `make encode` | the top-up encoding measurement alone |
 | `make tfcov` | transition-fault coverage of the demonstrator over the whole fault list, ES against LOC |
 | `make coverage` | line and branch coverage of `rtl/` over the unit tests and the default build's top-level tests, and the test plan's cover points |
-| `make formal` | the SymbiYosys proofs, four at a time |
+| `make formal` | the SymbiYosys proofs and bounded checks, `FORMAL_JOBS` at a time (3 by default), with one result line per task in `build/results/formal.txt` |
 | `make equiv` | eqy proof that the wrapped demonstrator partition with test mode off is the functional design |
 | `make synth` | synthesis and slow-corner timing with the OpenROAD flow on ASAP7 |
 | `make pnr` | the whole block through the OpenROAD flow to a routed layout, then `make pnr-report` (every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners) |
@@ -100,11 +100,12 @@ The test command of the continuous integration (`.ci/run`, after it has installe
 and built the Python environment) is:
 
 ```
+make formal FORMAL_JOBS=3 &
 make lint elab test mutants TEST_JOBS=$(nproc) MUTANT_JOBS=$(nproc)
 ```
 
-`make coverage`, `make formal`, `make equiv`, `make synth`, `make pnr` and the gate-level targets
-run outside CI.
+The formal run goes beside the others and fails CI like them. `make coverage`, `make equiv`,
+`make synth`, `make pnr` and the gate-level targets run outside CI.
 
 ## Measured results
 
@@ -127,7 +128,9 @@ as written there.
 | cover points of the test plan | all hit | 57 of 59, in the same run; the TCK read of the signature mid-run and a run with no static mask were not hit then | `make coverage` |
 | test-off equivalence of the demonstrator partition | proved | proved, 703 of 703 partitions, default build | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved | `make formal` |
-| pulse-count, spacing and settle rules | proved | bounded proof, depth 40, D = 1 and L = 5 | `make formal` |
+| pulse-count, spacing and settle rules, one pattern, every accepted window | proved | bounded, D = 1, L = 5, depth 38 (LOC, LOS) and 39 (ES), which ends the first capture event of every window | `make formal` |
+| pulse-count, spacing and settle rules, two patterns and the final unload | proved | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES); the second capture event, the final unload at the second pattern boundary and the run end reached by frames 69, 66 and 89 | `make formal` |
+| formal run, 17 tasks | CI aims at half an hour | 17 passed, 0 failed; 20 minutes with `FORMAL_JOBS=2` on the machine loaded by a layout, longest task `loc_bmc` 773 s | `make formal` |
 | worst setup slack at 320 MHz, ASAP7 slow corner | no negative slack | +1456.3 ps before placement, ideal clocks; TCK paths +19676.5 ps, clock-crossing paths +2855.2 ps | `make synth` |
 | cells and area of the default build | | 35,605 cells after synthesis; 39,641 instances and 5,283 um2 in a 12,165 um2 core after global routing of an earlier commit | `make synth`, `make pnr` |
 | routed layout, DRC and slack at WC and BC | every net routed, 0 DRC, no negative slack | not finished: 3,255 router violations left at 90% of the second detailed-routing pass, see Known issues | `make pnr` |
@@ -178,10 +181,19 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
   delay. Modelling the neighbours' clock delay would remove them; it is not done.
 * The routed-net check of `make pnr-report` counts a net as routed when it has any wire, so a
   partly routed net would pass it.
-* `make coverage`, `make formal` and `make equiv` are not part of CI. Their figures come from
-  single runs: coverage on the tree before the top-level TDR tests, formal in an earlier release,
-  equivalence on this release. The clock-controller proof is bounded at depth 40 for D = 1 and
-  L = 5 with one pattern.
+* `make coverage` and `make equiv` are not part of CI. Their figures come from single runs:
+  coverage on the tree before the top-level TDR tests, equivalence on this release.
+* The pulse-count, spacing and settle rules of the clock controller are bounded, not proved. abc
+  pdr did not close them in seven minutes, and k-induction was not tried. Every accepted window is
+  checked for one pattern only (D = 1, L = 5, depth 38 in LOC and LOS and 39 in ES). Two patterns
+  and the final unload are checked at D = 1 and 2 and L = 5 for one preset window per mode (depths
+  72, 69 and 92). Larger dividers, longer chains, top-up and free windows over two patterns run
+  only in simulation (`unit-formal`).
+* When abc finds a counterexample, this Yosys release fails to convert its trace, so sby ends
+  with ERROR. `make formal` takes the engine's own result and frame, and the reachability tasks
+  that stand in for cover points give a frame without a waveform.
+* The formal times were measured with `FORMAL_JOBS=2` while a layout loaded the machine, not with
+  the three jobs of CI on an idle machine.
 * The test-off equivalence is proved for the default build only (`HOLD_LATCH_EN` = 1, two
   pipeline stages). It assumes the clock-gate latches and the distribution pipelines hold their
   functional values, which they reach after reset. eqy's `sat` strategy reported a planted bug as
