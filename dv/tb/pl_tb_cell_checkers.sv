@@ -2,10 +2,15 @@
 module pl_tb_cell_checkers
   import pl_lbist_pkg::*;
   import pl_tb_pkg::pl_tb_report;
-(
+#(
+    parameter int unsigned SE_PIPE_STAGES = 2,
+    parameter int unsigned HU_PIPE_STAGES = 2
+) (
     input logic                                          i_clk,
     input logic                                          i_rst_n,
     input logic         [NUM_DOMAINS-1:0]                i_gate_en,
+    input logic         [NUM_DOMAINS-1:0]                i_scan_en,
+    input logic         [NUM_DOMAINS-1:0]                i_hold_update,
     input logic         [NUM_DOMAINS-1:0]                i_se_cell,
     input logic         [NUM_DOMAINS-1:0]                i_hu_cell,
     input logic         [NUM_DOMAINS-1:0]                i_demo_se_cell,
@@ -20,6 +25,8 @@ module pl_tb_cell_checkers
 );
 
   localparam int unsigned RESET_QUIET = 16;
+  localparam int unsigned PIPE_DEPTH = (SE_PIPE_STAGES > HU_PIPE_STAGES) ?
+      SE_PIPE_STAGES : HU_PIPE_STAGES;
 
   int unsigned after_reset_r;
   logic [NUM_DOMAINS-1:0] se_prev_r;
@@ -39,6 +46,9 @@ module pl_tb_cell_checkers
   logic [NUM_DOMAINS-1:0] func_pulse;
   logic [NUM_DOMAINS-1:0] shift_pulse;
   logic checking;
+  logic [NUM_DOMAINS-1:0] scan_en_r[PIPE_DEPTH];
+  logic [NUM_DOMAINS-1:0] hold_update_r[PIPE_DEPTH];
+  int unsigned since_reset_r = 0;
 
   // Settle windows are not promised in the cycles right after a reset in test mode
   always_ff @(posedge i_clk) begin
@@ -52,6 +62,18 @@ module pl_tb_cell_checkers
   end
 
   assign checking = armed_r && i_rst_n && (after_reset_r == 0);
+
+  // Block outputs delayed by the partition's pipeline depths
+  always_ff @(posedge i_clk) begin
+    scan_en_r[0] <= i_scan_en;
+    hold_update_r[0] <= i_hold_update;
+    for (int stage = 1; stage < PIPE_DEPTH; stage++) begin
+      scan_en_r[stage] <= scan_en_r[stage-1];
+      hold_update_r[stage] <= hold_update_r[stage-1];
+    end
+    if (!i_rst_n) since_reset_r <= 0;
+    else if (since_reset_r < PIPE_DEPTH) since_reset_r <= since_reset_r + 1;
+  end
   assign se_fall = se_prev_r & ~i_se_cell;
   assign se_rise = ~se_prev_r & i_se_cell;
   assign hu_change = hu_prev_r ^ i_hu_cell;
@@ -213,6 +235,28 @@ module pl_tb_cell_checkers
         i_gate_en[d] && !i_se_cell[d] && i_hu_cell[d])
     else
       pl_tb_report::error($sformatf("domain %0d not at functional values after a reset edge", d));
+
+    // The cells see the block outputs exactly SE_PIPE_STAGES and HU_PIPE_STAGES cycles late,
+    // once the pipelines hold no reset value
+    a_se_depth :
+    assert property (@(posedge i_clk) disable iff (!armed_r || !i_rst_n)
+        since_reset_r >= SE_PIPE_STAGES |-> i_se_cell[d] == scan_en_r[SE_PIPE_STAGES-1][d])
+    else
+      pl_tb_report::error($sformatf(
+                          "domain %0d: scan enable at the cells is not o_scan_en of %0d cycles before",
+                          d,
+                          SE_PIPE_STAGES
+                          ));
+
+    a_hu_depth :
+    assert property (@(posedge i_clk) disable iff (!armed_r || !i_rst_n)
+        since_reset_r >= HU_PIPE_STAGES |-> i_hu_cell[d] == hold_update_r[HU_PIPE_STAGES-1][d])
+    else
+      pl_tb_report::error($sformatf(
+                          "domain %0d: hold update at the cells is not o_hold_update of %0d cycles before",
+                          d,
+                          HU_PIPE_STAGES
+                          ));
 
     // Both partitions see the same pipelines
     a_pipes_agree :

@@ -142,10 +142,15 @@ module tb_top
   assign probe.scan_en = scan_en;
   assign probe.hold_update = hold_update;
 
-  pl_tb_cell_checkers u_checkers (
+  pl_tb_cell_checkers #(
+      .SE_PIPE_STAGES(SE_PIPE_STAGES),
+      .HU_PIPE_STAGES(HU_PIPE_STAGES)
+  ) u_checkers (
       .i_clk(clk),
       .i_rst_n(probe.rst_n),
       .i_gate_en(clk_gate_en),
+      .i_scan_en(scan_en),
+      .i_hold_update(hold_update),
       .i_se_cell(probe.se_cell),
       .i_hu_cell(probe.hu_cell),
       .i_demo_se_cell(probe.demo_se_cell),
