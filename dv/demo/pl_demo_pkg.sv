@@ -258,4 +258,32 @@ package pl_demo_pkg;
     group_state_t d0;
   } demo_state_t;
 
+  // Cells whose D is the unsynchronized input, so that D can change at their clock edge
+  function automatic logic [DEMO_NUM_CELLS-1:0] demo_async_cells();
+    demo_state_t cells = '0;
+    cells.d3.xside.alert_meta = 1'b1;
+    return cells;
+  endfunction
+
+  // Position just after the first occurrence of key in text, or -1
+  function automatic int demo_path_after(string text, string key);
+    for (int i = 0; i + key.len() <= text.len(); i++) begin
+      if (text.substr(i, i + key.len() - 1) == key) return i + key.len();
+    end
+    return -1;
+  endfunction
+
+  // Those cells of one chain, from an instance path inside its register (g_chain[c].u_chain)
+  function automatic logic [DEMO_CHAIN_LEN-1:0] demo_async_mask(string path);
+    logic [DEMO_NUM_CELLS-1:0] cells;
+    int after;
+    int chain;
+    cells = demo_async_cells();
+    after = demo_path_after(path, "g_chain[");
+    if (after < 0 || demo_path_after(path, "].u_chain.") < 0) return '0;
+    chain = path.substr(after, path.len() - 1).atoi();
+    if (chain >= DEMO_NUM_CHAINS) return '0;
+    return cells[demo_cell_index(chain, 0)+:DEMO_CHAIN_LEN];
+  endfunction
+
 endpackage

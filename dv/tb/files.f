@@ -9,4 +9,5 @@ dv/tb/pl_tb_if.sv
 dv/tb/pl_tb_pkg.sv
 dv/tb/pl_tb_model_chains.sv
 dv/tb/pl_tb_cell_checkers.sv
+dv/tb/pl_tb_scan_capture.sv
 dv/tb/tb_top.sv
