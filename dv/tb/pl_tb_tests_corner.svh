@@ -366,17 +366,18 @@ task automatic corner_abort_window();
   end
 endtask
 
-// ABORT acting in every cycle of pattern 1, with the demonstrator masked to allow L 8
+// ABORT acting in every cycle of pattern 1 at L 8. The demonstrator chains are masked, or
+// without a mask unit left unknown, so the sweep checks timing and the model chains only.
 task automatic corner_abort_sweep();
   launch_mode_e modes[3] = '{MODE_LOC, MODE_LOS, MODE_ES};
   bit demo_saved = env.demo_masked;
-  int unsigned chain_len = env.mask_en ? 8 : 256;
+  int unsigned chain_len = 8;
   int unsigned runs = 0;
   int unsigned gap_saved = env.apb.max_gap;
-  if (!env.mask_en) pl_tb_report::info("no mask unit, so the sweep runs at L 256");
   env.demo_masked = env.mask_en;
   env.apb.max_gap = 0;
-  pl_tb_report::info("demonstrator chains masked: the sweep checks timing, not responses");
+  if (env.mask_en) pl_tb_report::info("demonstrator chains masked");
+  else pl_tb_report::info("no mask unit: demonstrator responses unknown, signatures not checked");
 
   foreach (modes[i]) begin
     if (!mode_built(modes[i])) begin
@@ -401,11 +402,16 @@ task automatic corner_abort_sweep();
         env.clear_irqs();
         model = env.new_model(cfg);
         model.start_cycle = env.probe.cycle + 24;
+        if (!env.mask_en) begin
+          model.demo_mode = DEMO_UNKNOWN;
+          model.allow_unmasked_x = 1'b1;
+        end
         aborts.push_back(model.start_cycle + 1 + acts - 2);
-        env.run(model, cfg, .aborts(aborts));
+        env.run(model, cfg, .aborts(aborts), .x_run(!env.mask_en));
         pl_tb_report::check(model.aborted, $sformatf(
                             "the model did not take an ABORT acting in run cycle %0d", acts));
         check_events(model, model.start_cycle + 1 + acts);
+        if (!env.mask_en) check_abort_registers(model);
         runs++;
       end
     end
@@ -413,6 +419,24 @@ task automatic corner_abort_sweep();
   pl_tb_report::info($sformatf("%0d aborted runs", runs));
   env.demo_masked = demo_saved;
   env.apb.max_gap = gap_saved;
+endtask
+
+// End registers of an aborted run whose signatures carry unknown bits
+task automatic check_abort_registers(pl_tb_model model);
+  bit [31:0] word;
+  bit [63:0] wide;
+  env.apb.read_ok(REG_STATUS, word);
+  pl_tb_report::check(word == model.status_end, $sformatf(
+                      "STATUS expected %h seen %h", model.status_end, word));
+  env.apb.read_ok(REG_PATTERN, word);
+  pl_tb_report::check(word == model.pattern_end, $sformatf(
+                      "PATTERN expected %0d seen %0d", model.pattern_end, word));
+  env.apb.read64(REG_CYCLES_LO, wide);
+  pl_tb_report::check(wide == model.run_cycles, $sformatf(
+                      "CYCLES expected %0d seen %0d", model.run_cycles, wide));
+  env.apb.read_ok(REG_IRQ_STATUS, word);
+  pl_tb_report::check(word == 32'(model.irq_status_end), $sformatf(
+                      "IRQ_STATUS expected %h seen %h", model.irq_status_end, word));
 endtask
 
 // Launch-on-shift at divider 1, stagger off and on, equal and unequal spacings
@@ -481,9 +505,12 @@ task automatic corner_stagger_disabled();
         set_domains(cfg, domain_en, 1, 3, 2, 1, 1'b1);
         offsets = '{4, 0, 0, 6};
       end
+      // Without a mask unit domain 3 and its X chains stay off, which moves the slots:
+      // spacings 2 and 1 need edges 2 apart, so the second domain launches in slot 4
       if (!env.mask_en) begin
-        pl_tb_report::info("no mask unit, so domain 3 stays off and the slots are not checked");
+        pl_tb_report::info("no mask unit, so domain 3 stays off");
         cfg.domain_en[3] = 1'b0;
+        offsets = (round == 0) ? '{0, 4, 0, 0} : '{4, 0, 0, 0};
       end
       cfg.divider = 4'($urandom_range(3, 1));
       cfg.se_settle = 0;
@@ -497,7 +524,7 @@ task automatic corner_stagger_disabled();
                           "%s with domains %b should run and pass", modes[i].name(), domain_en));
       check_events(model);
       check_overhead(model, cfg, cfg_overhead(cfg));
-      if (env.mask_en) check_slots(model, offsets, 8);
+      check_slots(model, offsets, env.mask_en ? 8 : 6);
 
       // Hold update rises once per V1 update and at the end, and once more per launch
       if (modes[i] != MODE_ES) continue;
