@@ -18,22 +18,73 @@ TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 mode_random.1 mo
   tdr_regs.1 tdr_apply_abort.1 tdr_coherent.1 tdr_resets.1 tdr_resets.2 tdr_overrun.1 \
   tdr_meet.1 tdr_meet.2 tdr_r7.1 tdr_r7.2
 
-# The other builds run the first seed of each test whose features they have. A test that needs a
-# missing feature would only be refused at START, which chan_refused and accept_all check.
+# Every other build runs the tests that show what differs in it. The tests that no build option
+# touches (TDR, resets under traffic, busy requests, overhead and the like) run on the default
+# build only. FULL=1 brings back the first seed of every test on every build.
+
+# Any build without all three options
+OPTION_TESTS := errors.1             # every refusal, with the option's code for ES and channels
+OPTION_TESTS += chan_refused.1       # CAPABILITY, each channel feature alone, idle outputs
+OPTION_TESTS += accept_all.1         # each launch mode and channel feature, accepted or refused
+OPTION_TESTS += mode_random.1        # random configurations over the modes the build has
+
+# With hold latches
+HOLD_LATCH_TESTS := r9_es.1          # ten ES patterns against the model
+HOLD_LATCH_TESTS += corner_tm_exit.1 # test-mode exit in the V1 update and the ES window
+HOLD_LATCH_TESTS += corner_settle_bounds.1 # HU_SETTLE one below the spacing, and refused at it
+HOLD_LATCH_TESTS += corner_abort_window.1  # ABORT between a hold-update launch and its capture
+
+# Without hold latches, where hold update must stay high through exits and aborts
+PLAIN_TESTS := corner_tm_exit.1      # test-mode exit in a LOC shift and capture window
+PLAIN_TESTS += corner_abort_window.1 # ABORT between launch and capture in LOC and LOS
+
+# With channels
+DECOMP_TESTS := chan_topup.1         # top-up in each launch mode
+DECOMP_TESTS += chan_topup_cube.1    # encoder streams, every care bit at the chain scan-ins
+DECOMP_TESTS += chan_scanout.1       # compactor outputs on the channels beat by beat
+
+# With channels and the mask unit
+DECOMP_MASK_TESTS := chan_masks.1    # per-pattern masks over the X chains, opened and by APPLY
+
+# With the mask unit
+MASK_TESTS := r1_apply_x.1           # APPLY that unmasks the X chains with the X sources live
+MASK_TESTS += corner_stagger_disabled.1 # slots with a disabled domain, domain 3 masked
+MASK_TESTS += corner_abort_sweep.1   # ABORT in every cycle of a pattern, demonstrator masked
+
+# Without the mask unit
+NO_MASK_TESTS := x_unmasked.1        # the X chains reach the MISR and fail their intervals
+NO_MASK_TESTS += corner_stagger_disabled.1 # slots over domains 0 to 2
+NO_MASK_TESTS += corner_abort_sweep.1 # ABORT in every cycle of a pattern, responses unknown
+
+# Default build with the pipelines at their limits
+PIPE_TESTS := loc_smoke.1            # LOC end to end
+PIPE_TESTS += r9_los.1               # LOS, scan enable falling right after the launch
+PIPE_TESTS += r9_es.1                # ES, the first hold-update rise through either depth
+PIPE_TESTS += corner_tm_exit.1       # test-mode entry and exit with Q = 4
+PIPE_TESTS += abort.1                # ABORT just before, at and after the commit point
+PIPE_TESTS += corner_abort_window.1  # ABORT between launch and capture in every mode
+PIPE_TESTS += mode_random.1          # random configurations
+
+# Under FULL=1 a build leaves out only the tests of units it does not have
 NEEDS_HOLD_LATCH := r9_es.1
 NEEDS_DECOMP := chan_topup.1 chan_topup_cube.1 chan_scanout.1
 NEEDS_DECOMP_MASK := chan_masks.1
-
-# The abort sweep masks the demonstrator chains to stay short. Without a mask unit it runs at
-# L 256 with the oracle behind each of its 800 runs per launch mode, which takes hours.
 NEEDS_MASK := corner_abort_sweep.1
 
-option = $(word $(2),$(subst 0,0 ,$(subst 1,1 ,$(1))))
-top_tests_of = $(if $(filter 111,$(1)),$(TOP_TESTS),$(filter-out \
+option = $(word $(2),$(call build_options,$(1)))
+full_tests_of = $(filter-out \
   $(if $(filter 0,$(call option,$(1),1)),$(NEEDS_HOLD_LATCH)) \
   $(if $(filter 0,$(call option,$(1),2)),$(NEEDS_DECOMP) $(NEEDS_DECOMP_MASK)) \
   $(if $(filter 0,$(call option,$(1),3)),$(NEEDS_DECOMP_MASK) $(NEEDS_MASK)), \
-  $(filter %.1,$(TOP_TESTS))))
+  $(filter %.1,$(TOP_TESTS)))
+selected_tests_of = $(OPTION_TESTS) \
+  $(if $(filter 1,$(call option,$(1),1)),$(HOLD_LATCH_TESTS),$(PLAIN_TESTS)) \
+  $(if $(filter 1,$(call option,$(1),2)),$(DECOMP_TESTS)) \
+  $(if $(filter 11,$(call option,$(1),2)$(call option,$(1),3)),$(DECOMP_MASK_TESTS)) \
+  $(if $(filter 1,$(call option,$(1),3)),$(MASK_TESTS),$(NO_MASK_TESTS))
+top_tests_of = $(strip $(if $(filter 111,$(1)),$(TOP_TESTS), \
+  $(if $(filter $(PIPE_BUILDS),$(1)),$(PIPE_TESTS), \
+  $(if $(FULL),$(full_tests_of),$(selected_tests_of)))))
 
 TB_SOURCES := $(RTL_SV) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/files.f dv/model/*.sv \
   dv/model/*.svh dv/demo/*.sv dv/demo/files.f)
@@ -53,8 +104,8 @@ unit-demo: UNIT_ARGS = +ROOT=$(CURDIR) +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CU
 # Top-level testbench of one build, in $(BUILD)/tb_<build>
 $(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
 	@mkdir -p $(@D)
-	+@build=$*; $(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
-	  --top-module tb_top -f dv/tb/files.f $(BUILD_PARAMS) -Mdir $(@D) -o Vtb_top \
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	  --top-module tb_top -f dv/tb/files.f $(call build_params,$*) -Mdir $(@D) -o Vtb_top \
 	  > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "tb_top build $* FAILED (build)"; exit 1; }
 
@@ -83,7 +134,7 @@ top-$(1)-%: $(BUILD)/tb_$(1)/Vtb_top $(DEMO_NETLIST) $(VENV)/.stamp
 check-top-$(1)-%: $(BUILD)/tb_$(1)/Vtb_top $(DEMO_NETLIST) $(VENV)/.stamp
 	$$(call record,top-$(1)-$$*)
 endef
-$(foreach build,$(BUILDS),$(eval $(call top_rules,$(build))))
+$(foreach build,$(BUILDS) $(PIPE_BUILDS),$(eval $(call top_rules,$(build))))
 
 # Top-up encoding target of the requirements
 ENCODE_ARGS ?=
@@ -107,35 +158,22 @@ tfcov-sample: $(DEMO_NETLIST) $(VENV)/.stamp
 check-tfcov-sample: $(DEMO_NETLIST) check-top-111-r9_es.1 check-top-111-r9_loc.1
 
 # Runs one test in its own make and appends its result
-define record
-@$(MAKE) --no-print-directory $(1) > $(BUILD)/log_$(1).txt 2>&1 \
-  && echo "pass $(1)" >> $(RESULTS) || echo "fail $(1)" >> $(RESULTS); \
-  tail -1 $(BUILD)/log_$(1).txt
-endef
+RESULTS := $(BUILD)/test_results.txt
+record = $(call record_in,$(1),$(RESULTS))
 
 check-unit-demo: $(DEMO_NETLIST)
 
 check-%: $(VENV)/.stamp
 	$(call record,$*)
 
-# Every test of every build runs, TEST_JOBS jobs at a time. The eight testbench builds and the
+# The selected tests of every build run TEST_JOBS jobs at a time. The testbench builds and the
 # sequencer's unit test take longest, so they start first. A test that never ran counts as failed.
-RESULTS := $(BUILD)/test_results.txt
 TEST_NAMES := $(addprefix unit-,$(UNIT_TESTS)) encode tfcov-sample \
-  $(foreach build,$(BUILDS),$(addprefix top-$(build)-,$(call top_tests_of,$(build))))
+  $(foreach build,$(BUILDS) $(PIPE_BUILDS),$(addprefix top-$(build)-,$(call top_tests_of,$(build))))
 
 test: $(VENV)/.stamp
 	@mkdir -p $(BUILD); rm -f $(RESULTS); touch $(RESULTS)
-	@$(MAKE) $(PARALLEL) -k $(foreach build,$(BUILDS),$(BUILD)/tb_$(build)/Vtb_top) \
+	@$(MAKE) $(PARALLEL) -k $(foreach build,$(BUILDS) $(PIPE_BUILDS),$(BUILD)/tb_$(build)/Vtb_top) \
 	  $(addprefix check-,$(filter unit-seq,$(TEST_NAMES)) $(filter-out unit-seq,$(TEST_NAMES))) \
 	  || true
-	@passed=0; failed=0; unexpected=0; \
-	for name in $(TEST_NAMES); do \
-	  if grep -qx "pass $$name" $(RESULTS); then passed=$$((passed + 1)); continue; fi; \
-	  failed=$$((failed + 1)); \
-	  grep -qx "fail $$name" $(RESULTS) && why="log $(BUILD)/log_$$name.txt" || why="did not run"; \
-	  if grep -qx "$$name" dv/known_failures.txt; then echo "known failure: $$name ($$why)"; \
-	  else echo "unexpected failure: $$name ($$why)"; unexpected=$$((unexpected + 1)); fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$unexpected -eq 0 ]
+	$(call summarize,$(RESULTS),$(TEST_NAMES),test)

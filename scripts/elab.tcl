@@ -57,7 +57,9 @@ set block_top [env_or ELAB_TOP pl_lbist_top]
 set build_params [list \
   -G HOLD_LATCH_EN=[env_or HOLD_LATCH_EN 1] \
   -G DECOMP_EN=[env_or DECOMP_EN 1] \
-  -G MASK_EN=[env_or MASK_EN 1]]
+  -G MASK_EN=[env_or MASK_EN 1] \
+  -G SE_PIPE_STAGES=[env_or SE_PIPE_STAGES 2] \
+  -G HU_PIPE_STAGES=[env_or HU_PIPE_STAGES 2]]
 
 # Whole block: no latch, loop, undriven or multiply driven net
 exec slang -q -f $block_list --top $block_top {*}$build_params \
