@@ -218,27 +218,31 @@ mutants-run:
 # The CI run. Formal tasks are single-threaded, so formal runs beside the other targets with
 # its own FORMAL_JOBS, while lint, elab, test, coverage and mutants share TEST_JOBS one after the
 # other. Every target runs even when an earlier one fails, and the closing line counts them all.
+CI_SEQUENCE ?= lint elab test coverage mutants
+CI_BESIDE ?= formal
 CI_JOBS ?= $(TEST_JOBS)
 
 ci: $(VENV)/.stamp
 	@mkdir -p $(RESULTS_DIR) $(LOG_DIR); touch $(RESULTS_DIR)/.ci_start
 	@start=$$(date +%s); \
-	  ( $(MAKE) --no-print-directory formal FORMAL_JOBS=$(FORMAL_JOBS) > $(LOG_DIR)/formal.txt 2>&1; \
-	    echo "formal ended after $$(( $$(date +%s) - start )) s" ) & formal=$$!; \
-	  for target in lint elab test coverage mutants; do \
+	  ( $(MAKE) --no-print-directory $(CI_BESIDE) FORMAL_JOBS=$(FORMAL_JOBS) \
+	      > $(LOG_DIR)/$(CI_BESIDE).txt 2>&1; \
+	    echo "$(CI_BESIDE) ended after $$(( $$(date +%s) - start )) s" ) & beside=$$!; \
+	  for target in $(CI_SEQUENCE); do \
 	    echo "== $$target"; \
 	    jobs=; [ $$target = coverage ] && jobs="-j $(CI_JOBS)"; \
 	    $(MAKE) --no-print-directory $$jobs $$target TEST_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) \
 	      COV_JOBS=$(CI_JOBS) || true; \
 	    echo "$$target ended after $$(( $$(date +%s) - start )) s"; \
 	  done; \
-	  wait $$formal; echo "== formal"; tail -20 $(LOG_DIR)/formal.txt
-	@$(MAKE) --no-print-directory ci-summary CI_SINCE=$(RESULTS_DIR)/.ci_start
+	  wait $$beside; echo "== $(CI_BESIDE)"; tail -20 $(LOG_DIR)/$(CI_BESIDE).txt
+	@$(MAKE) --no-print-directory ci-summary CI_SINCE=$(RESULTS_DIR)/.ci_start \
+	  CI_TARGETS="$(CI_SEQUENCE) $(CI_BESIDE)"
 
 # Closing count of a CI run over the results files of the targets it ran. A target without a
 # results file, or with one older than CI_SINCE (a file touched when the run began), counts as one
 # failure, and so does any line that is not "pass NAME" or "fail NAME".
-CI_TARGETS ?= lint elab test coverage formal mutants
+CI_TARGETS ?= $(CI_SEQUENCE) $(CI_BESIDE)
 CI_SINCE ?=
 
 ci-summary:

@@ -77,13 +77,15 @@ kyupy among them).
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on all eight builds of the block and on the cells, and the Verible format check |
-| `make elab` | Yosys reads every build of the block and fails on any latch, combinational loop, undriven or multiply driven net; the cells keep exactly their intended latches |
-| `make test` | unit tests, the encoding and transition-fault measurements, and the top-level tests of all eight builds, ending with a pass and fail count |
+| `make lint` | Verilator `-Wall` and slang on all eight builds of the block, the two pipeline builds and the cells, and the Verible format check; a line per job in `build/results/lint.txt` |
+| `make elab` | Yosys reads every build of the block, the two pipeline builds included, and fails on any latch, combinational loop, undriven or multiply driven net; the cells keep exactly their intended latches; a line per build in `build/results/elab.txt` |
+| `make test` | unit tests, the encoding and transition-fault measurements, the whole top-level suite on the default build and a selection on each other build (listed with its reasons in `dv/tests.mk`), ending with a pass and fail count; `FULL=1` runs the first seed of every test on every build |
 | `make unit-NAME` | one unit test (`dv/unit/NAME`) |
 | `make top-NAME.SEED` | one top-level test on the default build 111 |
-| `make top-BUILD-NAME.SEED` | one top-level test on another build; BUILD is three digits, `HOLD_LATCH_EN` `DECOMP_EN` `MASK_EN` (for example `make top-010-chan_refused.1`) |
-| `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy |
+| `make top-BUILD-NAME.SEED` | one top-level test on another build; BUILD is three digits, `HOLD_LATCH_EN` `DECOMP_EN` `MASK_EN` (for example `make top-010-chan_refused.1`), or `111_p14` and `111_p41` for the default build with `SE_PIPE_STAGES` and `HU_PIPE_STAGES` at 1 and 4 or 4 and 1 |
+| `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy; a line per row in `build/results/mutants.txt` (killed, or survived with its waiver, passes) |
+| `make ci` | every CI target: formal beside the others, which run one after the other on `TEST_JOBS` cores, then `make ci-summary` |
+| `make ci-summary` | the closing `N passed, N failed` over the results files of the CI targets; a missing results file counts as a failure |
 | `make encode` | the top-up encoding measurement alone |
 | `make tfcov` | transition-fault coverage of the demonstrator over the whole fault list, ES against LOC |
 | `make coverage` | line and branch coverage of `rtl/` over the unit tests and the default build's top-level tests, and the test plan's cover points |
@@ -98,11 +100,14 @@ The test command of the continuous integration (`.ci/run`, after it has installe
 and built the Python environment) is:
 
 ```
-make lint elab test mutants TEST_JOBS=$(nproc) MUTANT_JOBS=$(nproc)
+make ci TEST_JOBS=$(nproc) FORMAL_JOBS=4
 ```
 
-`make coverage`, `make formal`, `make equiv`, `make synth`, `make pnr` and the gate-level targets
-run outside CI.
+It runs lint, elab, test, coverage and mutants one after the other on every core, with formal
+beside them, and ends with one `N passed, N failed` line over all their results files
+(`.ci/run` caps `FORMAL_JOBS` at the number of cores). The exit status is not zero if any check
+failed that `dv/known_failures.txt` does not list. `make equiv`, `make synth`, `make pnr` and the
+gate-level targets run outside CI.
 
 ## Measured results
 
@@ -113,7 +118,7 @@ as written there.
 | --- | --- | --- | --- |
 | lint of the eight builds and the cells | clean | clean, every waiver commented | `make lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none, in all eight builds | `make elab` |
-| unit and top-level tests | all pass | 295 passed, 0 failed: 11 unit tests, the encoding and transition-fault measurements, and 282 top-level tests (49 on the default build 111, 31 to 36 on each of the other seven) | `make test` |
+| unit and top-level tests | all pass | not yet run whole with the per-build selection of 155 tests (11 unit tests, the encoding and transition-fault measurements, and 142 top-level tests: 49 on the default build 111, 9 to 14 on each of the other seven, 7 on each pipeline build); the earlier selection of every test on every build gave 295 passed, 0 failed | `make test` |
 | mutants | every one killed, at most 2 waived | 28 of the 30 rows of the seven units killed, 2 waived as equivalent (M014, M028) | `make mutants` |
 | top-up encoding, cubes of up to 600 care bits | at least 98% | 100% of 160 cubes (40 each at 100, 300, 450 and 600 care bits) | `make encode` |
 | top-up encoding, larger sample | at least 98% | 100% of 800 cubes (200 each at the same sizes) | `make encode ENCODE_ARGS="--cubes-per-size 200"` |
@@ -131,7 +136,7 @@ as written there.
 | routed layout, DRC and slack at WC and BC | every net routed, 0 DRC, no negative slack | not finished: 3,255 router violations left at 90% of the second detailed-routing pass, see Known issues | `make pnr` |
 | control outputs after reset, netlist from X | all known | 201 checks of 22 control outputs, all known | `make gls-reset` |
 | one top-level test on the netlist | passes | `loc_smoke.1` passed on the synthesized netlist of an earlier commit, before the last RTL changes of this release | `make gls-top` |
-| CI run | about 10 minutes | 31 minutes on this 8-core machine (lint and elab 1 minute, tests 26 with the eight testbench builds, mutants 7) | `.ci/run` |
+| CI run | about 30 minutes | not yet run with coverage and formal; the earlier run of lint, elab, test and mutants took 31 minutes on this 8-core machine (lint and elab 1 minute, tests 26 with the eight testbench builds, mutants 7) | `.ci/run` |
 
 The worst setup paths at the slow corner all start at the sequencer's abort flag and end in the
 clock controller (gate enables and strobe outputs), 32 cells deep. Per unit, from an earlier
@@ -160,6 +165,7 @@ part of the product.
 | hold update or one gate enable tied to 0 in the equivalence wrapper | `make equiv` | the setup stops at its check that no latch or gated clock is left |
 | reset never asserted in the gate-level testbench | `make gls-reset` | all 201 checks fail |
 | always-open hold latch, wrong chain wiring, one-flop synchronizer, shift that takes D | `make unit-cells` | the new assertion of each cell or wrapper |
+| scan cell capturing the inverted D | `make unit-cells` | the testbench's capture check of every cell, bound into each scan register (`pl_tb_scan_capture`), and the unit test's own capture checks |
 
 ## Known issues
 
@@ -176,7 +182,7 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
   delay. Modelling the neighbours' clock delay would remove them; it is not done.
 * The routed-net check of `make pnr-report` counts a net as routed when it has any wire, so a
   partly routed net would pass it.
-* `make coverage`, `make formal` and `make equiv` are not part of CI. Their figures come from
+* `make equiv` is not part of CI. The coverage, formal and equivalence figures come from
   single runs: coverage on the tree before the top-level TDR tests, formal in an earlier release,
   equivalence on this release. The clock-controller proof is bounded at depth 40 for D = 1 and
   L = 5 with one pattern.
@@ -184,15 +190,19 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
   pipeline stages). It assumes the clock-gate latches and the distribution pipelines hold their
   functional values, which they reach after reset. eqy's `sat` strategy reported a planted bug as
   proved, so the setup uses the `sby` strategy only.
-* The top-level tests build the distribution pipelines with two stages only, so the clock
-  controller's path for a first pulse at four stages is reached by no test.
-* `corner_abort_sweep` runs only in the builds with the mask unit. Without it the sweep runs at
-  L = 256 with an oracle call per run and takes hours. In the builds without the mask unit
-  `corner_stagger_disabled` skips its slot check and `r1_apply_x` checks only the APPLY.
-* The CI run takes longer than the 10 minutes aimed at (see Measured results).
+* Without the mask unit `corner_abort_sweep` leaves the demonstrator's responses unknown, so its
+  signatures, the live MISR and SIG are not checked there (timing, the model chains, STATUS,
+  PATTERN, CYCLES and IRQ_STATUS are). `r1_apply_x` runs only in the builds with the mask unit,
+  because without it there is nothing to unmask.
+* The CI run is expected to take longer than the half hour aimed at. Estimated from single tests
+  and builds (the table in `.ci/run`), a run from a cold compiler cache needs about 290
+  core-minutes: about 36 minutes on 8 cores, and about 145 on 2 cores, which is over the
+  120-minute CI limit. With a warm cache it is about 27 and 108 minutes. The ten testbench builds
+  take about 58 core-minutes, and coverage runs the default build's top-level suite a second time.
+* `make test` is expected to take 15 to 19 minutes on 8 cores from a cold compiler cache and about
+  10 with a warm one, against the 10 to 12 aimed at, because the ten testbench builds alone take
+  about 58 core-minutes.
 * `make gls-top` was run on an earlier commit's netlist and on the default build only.
-* The scan cell asserts its shift and its hold latch but not its capture, because a cell behind
-  the demonstrator's unsynchronized input can see D change at the clock edge.
 * The last seed beat of a load reaches the generator straight from `i_chan_in`, without the
   channel input register that the architecture shows. It meets timing in synthesis.
 * A signature whose last strobe came before an abort can appear after ABORTED is set (specified
