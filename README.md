@@ -165,7 +165,7 @@ part of the product.
 | hold update or one gate enable tied to 0 in the equivalence wrapper | `make equiv` | the setup stops at its check that no latch or gated clock is left |
 | reset never asserted in the gate-level testbench | `make gls-reset` | all 201 checks fail |
 | always-open hold latch, wrong chain wiring, one-flop synchronizer, shift that takes D | `make unit-cells` | the new assertion of each cell or wrapper |
-| scan cell capturing the inverted D | `make unit-cells` | the testbench's capture check of every cell, bound into each scan register (`pl_tb_scan_capture`), and the unit test's own capture checks |
+| scan cell capturing the inverted D | `make unit-cells`, `make top-loc_smoke.1` | the testbench's capture check of every cell, bound into each scan register (`pl_tb_scan_capture`), in both; in the unit test also its own capture checks, and at the top level on a demonstrator chain in the first functional cycle after reset |
 
 ## Known issues
 
