@@ -61,7 +61,6 @@ class pl_tb_model;
   bit [31:0] result_end;
   bit [31:0] pattern_end;
   err_code_e error_end;
-  bit error_end_exact;
   bit [IRQ_W-1:0] irq_status_end;
   bit [63:0] misr_end;
   bit [63:0] misr_x_end;
@@ -228,26 +227,6 @@ class pl_tb_model;
     return 0;
   endfunction
 
-  // Cycles in which the specification leaves CHECKING open: after a START refused with
-  // START_BUSY and after an APPLY refused with APPLY_PENDING, which are ignored but whose check
-  // may still raise it
-  function bit check_open(longint cycle);
-    foreach (busy_start_cycles[i]) begin
-      if (cycle > busy_start_cycles[i] && cycle <= busy_start_cycles[i] + RUN_CHECK_CYCLES)
-        return 1;
-    end
-    foreach (applies[i]) begin
-      if (applies[i].error != ERR_APPLY_PENDING) continue;
-      if (cycle == applies[i].cycle + 1 || cycle == applies[i].cycle + 2) return 1;
-    end
-    return 0;
-  endfunction
-
-  // A staged write whose lock the specification leaves open
-  function bit staged_lock_open(longint cycle);
-    return !staged_locked(cycle) && check_open(cycle);
-  endfunction
-
   // A staged register write in this access cycle gets PSLVERR and CFG_LOCKED
   function bit staged_locked(longint cycle);
     return checking(cycle) || apply_pending(cycle);
@@ -282,39 +261,36 @@ class pl_tb_model;
     bit [31:0] care = '1;
     if (!prev_known && (start_error != ERR_NONE || run_cycle(cycle) < int'(RUN_CHECK_CYCLES)))
       care[STAT_ABORTED:STAT_DONE] = '0;
-    if (check_open(cycle)) care[STAT_CHECKING] = 1'b0;
     return care;
   endfunction
 
-  // PATTERN counts a capture event once its window is over, and at the latest once the next load
-  // starts (or BUSY clears after an abort). The specification gives no cycle between the two,
-  // nor the cycle in run cycles 0 to 2 in which the last run's count clears.
-  function bit pattern_fits(longint cycle, bit [31:0] value, output string expected);
+  // PATTERN read in this cycle. Each counted capture event shows from the cycle after its
+  // window, an event cut off before its commit cycle is never counted, and the last run's count
+  // reads until the clear at the end of run cycle 2. Returns 0 where the model cannot know it.
+  function bit pattern_at(longint cycle, output bit [31:0] value);
     int r = run_cycle(cycle);
-    int unsigned low = 0;
-    int unsigned high = 0;
-    if (start_error != ERR_NONE || r < 0) begin
-      expected = prev_known ? $sformatf("%0d", prev_pattern) : "the last run's count";
-      return !prev_known || value == prev_pattern;
-    end
-    if (r < int'(RUN_CHECK_CYCLES)) begin
-      expected = prev_known ? $sformatf("0 or %0d", prev_pattern) : "0 or the last run's count";
-      return value == 0 || !prev_known || value == prev_pattern;
-    end
+    value = prev_pattern;
+    if (start_error != ERR_NONE || r < int'(RUN_CHECK_CYCLES)) return prev_known;
     if (r >= run_end) begin
-      expected = $sformatf("%0d", pattern_end);
-      return value == pattern_end;
+      value = pattern_end;
+      return 1;
     end
+    value = 0;
     foreach (events[i]) begin
-      int over = events[i].window_start + int'(events[i].window);
-      int ends = events[i].next_load;
       if (aborted && events[i].commit > run_cycle(abort_act)) continue;
-      if (aborted && ends > run_end) ends = run_end;
-      if (over <= r) high++;
-      if (ends <= r) low++;
+      if (events[i].window_start + int'(events[i].window) <= r) value++;
     end
-    expected = (low == high) ? $sformatf("%0d", low) : $sformatf("%0d to %0d", low, high);
-    return value >= low && value <= high;
+    return 1;
+  endfunction
+
+  function bit pattern_fits(longint cycle, bit [31:0] value, output string expected);
+    bit [31:0] want;
+    if (!pattern_at(cycle, want)) begin
+      expected = "the last run's count";
+      return 1;
+    end
+    expected = $sformatf("%0d", want);
+    return value == want;
   endfunction
 
   // Live MISR read in this cycle: every compacted strobe up to three cycles before it, and 0
@@ -351,16 +327,15 @@ class pl_tb_model;
     return known;
   endfunction
 
-  // ERROR and IRQ_STATUS.ERROR read in this cycle, every outcome the specification allows
-  function void error_at(longint cycle, ref err_code_e codes[$], ref bit irqs[$]);
-    errors.read(cycle, codes, irqs);
+  // ERROR and IRQ_STATUS.ERROR read in this cycle
+  function void error_at(longint cycle, output err_code_e code, output bit irq);
+    errors.read(cycle, code, irq);
   endfunction
 
   // The refused requests of the run, its own START among them
   protected function void build_errors();
     longint last = start_cycle;
-    err_code_e codes[$];
-    bit irqs[$];
+    bit irq;
     errors.clear();
     if (start_error != ERR_NONE) begin
       pl_tb_refusal_e kind = REFUSE_START_CHECK;
@@ -385,7 +360,6 @@ class pl_tb_model;
     foreach (staged_write_cycles[i]) begin
       longint c = staged_write_cycles[i];
       if (staged_locked(c)) errors.add(REFUSE_CFG_LOCKED, c, ERR_CFG_LOCKED);
-      else if (staged_lock_open(c)) errors.add(REFUSE_CFG_LOCKED, c, ERR_CFG_LOCKED, 1);
       if (c > last) last = c;
     end
     foreach (error_clear_cycles[i]) begin
@@ -394,10 +368,8 @@ class pl_tb_model;
     end
 
     // Outcome once every refusal has been latched
-    errors.read(last + 16, codes, irqs);
-    error_end = codes[0];
-    error_end_exact = codes.size() == 1;
-    irq_status_end[IRQ_ERROR] = irqs[0];
+    errors.read(last + 16, error_end, irq);
+    irq_status_end[IRQ_ERROR] = irq;
   endfunction
 
   //--------------------------------------------------------------------------------------------

@@ -121,7 +121,7 @@ typedef struct {
   int     settle;
 } pl_tb_tm_switch_t;
 
-// Kinds of refused request, each with its own latch latency
+// Kinds of refused request, each with its own latch cycle
 typedef enum int {
   REFUSE_CFG_LOCKED,
   REFUSE_START_BUSY,
@@ -136,5 +136,4 @@ typedef struct {
   pl_tb_refusal_e kind;
   longint access;
   err_code_e      code;
-  bit             optional;
 } pl_tb_refusal_t;

@@ -567,8 +567,8 @@ class pl_tb_env;
     bit [63:0] wide;
     bit slverr;
     longint unsigned access;
-    err_code_e codes[$];
-    bit irqs[$];
+    err_code_e code;
+    bit irq;
     bit [31:0] result_end = model.result_end;
     bit [63:0] sig_end = model.sig_end;
     if (!model.sig_end_valid) begin
@@ -597,32 +597,19 @@ class pl_tb_env;
     pl_tb_report::check(wide == model.misr_end, $sformatf(
                         "MISR expected %h seen %h", model.misr_end, wide));
     apb.read(REG_ERROR, word, slverr, access);
-    model.error_at(access, codes, irqs);
-    pl_tb_report::check(code_in(word, codes), $sformatf(
-                        "ERROR expected %s seen %h", codes_text(codes), word));
+    model.error_at(access, code, irq);
+    pl_tb_report::check(word == 32'(code), $sformatf("ERROR expected %h seen %h", code, word));
     apb.read(REG_IRQ_STATUS, word, slverr, access);
-    model.error_at(access, codes, irqs);
+    model.error_at(access, code, irq);
     pl_tb_report::check(
-        irqs.size() != 1 || word == (32'(model.irq_status_end) & ~(32'h1 << IRQ_ERROR) |
-                                     32'(irqs[0]) << IRQ_ERROR),
-        $sformatf(
-        "IRQ_STATUS expected %h with ERROR %0d, seen %h", model.irq_status_end, irqs[0], word));
+        word == (32'(model.irq_status_end) & ~(32'h1 << IRQ_ERROR) | 32'(irq) << IRQ_ERROR),
+        $sformatf("IRQ_STATUS expected %h with ERROR %0d, seen %h", model.irq_status_end, irq, word
+        ));
     @(negedge probe.clk);
     pl_tb_report::check(
         probe.irq == ((word & irq_enable) != 0), $sformatf(
         "o_irq %0d with IRQ_STATUS %h and IRQ_ENABLE %h", probe.irq, word, irq_enable));
   endtask
-
-  static function bit code_in(bit [31:0] word, err_code_e codes[$]);
-    foreach (codes[i]) if (word == 32'(codes[i])) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  static function string codes_text(err_code_e codes[$]);
-    string text = "";
-    foreach (codes[i]) text = {text, (i == 0) ? "" : " or ", $sformatf("%h", codes[i])};
-    return text;
-  endfunction
 
   // A refused START: error code by a + 5, no run, counters untouched
   task automatic check_refused_start(pl_tb_model model, longint unsigned a);

@@ -1,8 +1,5 @@
 // Two refused requests meeting in one cycle, in each pairing the block can produce
 
-// Latch latency of each kind of refusal, from its access to the first cycle ERROR shows it
-int meet_latency[int];
-
 // o_irq of every cycle of the test, sampled at the falling edge
 bit meet_irq[longint unsigned];
 
@@ -48,9 +45,11 @@ function bit [31:0] meet_other_mode(pl_tb_cfg cfg);
 endfunction
 
 function pl_tb_model meet_model(pl_tb_cfg cfg);
-  pl_tb_model model = env.new_model(cfg);
-  foreach (meet_latency[kind]) model.errors.latency[kind] = meet_latency[kind];
-  return model;
+  return env.new_model(cfg);
+endfunction
+
+function int meet_latency(pl_tb_refusal_e kind);
+  return pl_tb_model_errors::latency(kind);
 endfunction
 
 // IRQ_STATUS cleared, and only ERROR enabled so that o_irq shows when it is set
@@ -83,28 +82,17 @@ task automatic meet_check(string what, pl_tb_model model);
   bit [31:0] word;
   bit slverr;
   longint unsigned access;
-  err_code_e codes[$];
-  bit irqs[$];
+  err_code_e code;
+  bit irq;
 
   env.apb.read(REG_ERROR, word, slverr, access);
-  model.error_at(access, codes, irqs);
-  pl_tb_report::check(pl_tb_env::code_in(word, codes), $sformatf(
-                      "%s: ERROR %h, expected %s", what, word, pl_tb_env::codes_text(codes)));
-  if (pl_tb_env::code_in(word, codes) && codes.size() > 1)
-    pl_tb_report::info($sformatf(
-                       "%s: the specification leaves the order open, ERROR %h of %s",
-                       what,
-                       word,
-                       pl_tb_env::codes_text(
-                           codes
-                       )
-                       ));
-  else if (pl_tb_env::code_in(word, codes))
-    pl_tb_report::info($sformatf("%s: ERROR %h as expected", what, word));
+  model.error_at(access, code, irq);
+  pl_tb_report::check(word == 32'(code), $sformatf("%s: ERROR %h, expected %h", what, word, code));
+  if (word == 32'(code)) pl_tb_report::info($sformatf("%s: ERROR %h as expected", what, word));
   env.apb.read(REG_IRQ_STATUS, word, slverr, access);
-  model.error_at(access, codes, irqs);
-  pl_tb_report::check(irqs.size() > 1 || word[IRQ_ERROR] == irqs[0], $sformatf(
-                      "%s: IRQ_STATUS %h, expected ERROR %0d", what, word, irqs[0]));
+  model.error_at(access, code, irq);
+  pl_tb_report::check(word[IRQ_ERROR] == irq, $sformatf(
+                      "%s: IRQ_STATUS %h, expected ERROR %0d", what, word, irq));
   env.apb.read(REG_STATUS, word, slverr, access);
   pl_tb_report::check(((word ^ model.status_at(access)) & model.status_care(access)) == 0,
                       $sformatf("%s: STATUS %h, expected %h", what, word, model.status_at(access)));
@@ -113,8 +101,8 @@ endtask
 // Where two refusals become visible in one cycle
 function string meet_when(longint unsigned first, pl_tb_refusal_e first_kind,
                           longint unsigned second, pl_tb_refusal_e second_kind);
-  longint unsigned one = first + longint'(meet_latency[first_kind]);
-  longint unsigned two = second + longint'(meet_latency[second_kind]);
+  longint unsigned one = first + longint'(meet_latency(first_kind));
+  longint unsigned two = second + longint'(meet_latency(second_kind));
   return (one == two) ? $sformatf(
       "meeting in cycle %0d", one
   ) : $sformatf(
@@ -122,26 +110,23 @@ function string meet_when(longint unsigned first, pl_tb_refusal_e first_kind,
   );
 endfunction
 
-// Latencies
+// Latch cycles
 
-task automatic meet_measure_one(string what, pl_tb_refusal_e kind, longint unsigned access,
-                                longint unsigned last, int unsigned low);
-  longint unsigned rise = meet_irq_rise(access, last);
-  int latency = int'(rise) - 1 - int'(access);
-  pl_tb_report::check(rise != 0 && latency >= int'(low) && latency <= 5, $sformatf(
-                      "%s in cycle %0d: o_irq rises in cycle %0d, ERROR shown %0d cycles after the access, bound %0d to 5",
+// o_irq follows IRQ_STATUS.ERROR one cycle later, so it rises in the cycle after ERROR first
+// shows the code
+task automatic meet_latency_one(string what, pl_tb_refusal_e kind, longint unsigned access);
+  longint unsigned rise = meet_irq_rise(access, access + 12);
+  longint unsigned expected = access + longint'(meet_latency(kind)) + 1;
+  pl_tb_report::check(rise == expected, $sformatf(
+                      "%s in cycle %0d: o_irq rises in cycle %0d, expected %0d",
                       what,
                       access,
                       rise,
-                      latency,
-                      low
+                      expected
                       ));
-  if (rise == 0) latency = 5;
-  pl_tb_report::info($sformatf("%s: ERROR shown %0d cycles after the access", what, latency));
-  meet_latency[kind] = latency;
 endtask
 
-task automatic meet_measure();
+task automatic meet_latencies();
   pl_tb_cfg cfg;
   pl_tb_model model;
   pl_tb_model plan;
@@ -162,9 +147,8 @@ task automatic meet_measure();
     a = env.probe.cycle + 10;
     env.apb.write(REG_CTRL, 32'h1 << CTRL_START, slverr, access, a);
     env.wait_until(a + 12);
-    if (round == 0)
-      meet_measure_one("START refused by its check", REFUSE_START_CHECK, a, a + 12, 4);
-    else meet_measure_one("START without test mode", REFUSE_START_NO_TM, a, a + 12, 1);
+    if (round == 0) meet_latency_one("START refused by its check", REFUSE_START_CHECK, a);
+    else meet_latency_one("START without test mode", REFUSE_START_NO_TM, a);
   end
 
   // START while BUSY, APPLY refused by its check, APPLY while pending, each in a run of its own
@@ -192,11 +176,9 @@ task automatic meet_measure();
     endcase
     env.run(model, cfg, applies, .busy_starts(starts), .mid_run_reads(1'b0));
     case (round)
-      0: meet_measure_one("START while BUSY", REFUSE_START_BUSY, request, request + 12, 1);
-      1:
-      meet_measure_one("APPLY refused by its check", REFUSE_APPLY_CHECK, request, request + 12, 4);
-      default:
-      meet_measure_one("APPLY while pending", REFUSE_APPLY_PENDING, request, request + 12, 1);
+      0: meet_latency_one("START while BUSY", REFUSE_START_BUSY, request);
+      1: meet_latency_one("APPLY refused by its check", REFUSE_APPLY_CHECK, request);
+      default: meet_latency_one("APPLY while pending", REFUSE_APPLY_PENDING, request);
     endcase
   end
 endtask
@@ -335,7 +317,7 @@ task automatic meet_run_pair(string what, int unsigned pairing, int unsigned off
       when = meet_when(c, REFUSE_APPLY_PENDING, c, REFUSE_START_BUSY);
     end
     default: begin
-      // A second APPLY keeps CHECKING up, so a staged write can meet the first one's result
+      // The second APPLY starts no check, so the staged write after the first check is taken
       items.push_back(meet_access(c + 2, 1'b1, REG_CTRL, 32'h1 << CTRL_APPLY));
       items.push_back(meet_access(second, 1'b1, REG_CFG_CHAIN, 32'(cfg.chain_len)));
       model.add_apply(c + 2, refused_mode, cfg.domain_word(), cfg.static_mask);
@@ -347,17 +329,6 @@ task automatic meet_run_pair(string what, int unsigned pairing, int unsigned off
   env.run(model, cfg, .mid_run_reads(1'b0), .plan(items));
   foreach (items[i]) begin
     bit locked = items[i].addr == REG_CFG_CHAIN && model.staged_locked(items[i].cycle);
-    if (items[i].addr == REG_CFG_CHAIN && model.staged_lock_open(items[i].cycle)) begin
-      pl_tb_report::info($sformatf(
-                         "%s: the specification leaves the lock in cycle %0d open, PSLVERR %0d",
-                         what,
-                         items[i].cycle,
-                         meet_slverr(
-                             items[i].cycle
-                         )
-                         ));
-      continue;
-    end
     pl_tb_report::check(meet_slverr(items[i].cycle) == locked, $sformatf(
                         "%s: PSLVERR %0d on the write to %h in cycle %0d",
                         what,
@@ -466,7 +437,7 @@ task automatic meet_tdr_pair(string what, int unsigned pairing);
       case (pairing)
         0: begin
           // TDR START refused by its check, APB staged write in its check
-          int unsigned offset = meet_latency[REFUSE_START_CHECK] - 1;
+          int unsigned offset = meet_latency(REFUSE_START_CHECK) - 1;
           if (offset > RUN_CHECK_CYCLES) offset = RUN_CHECK_CYCLES;
           items.push_back(meet_access(take + 3, 1'b0, REG_ID, '0));
           items.push_back(meet_access(served + offset, 1'b1, REG_CFG_CHAIN, 32'(cfg.chain_len)));
@@ -550,7 +521,7 @@ task automatic meet_tdr_busy(string what);
   bit slverr;
   longint unsigned access;
   int unsigned n;
-  int unsigned offset = (meet_latency[REFUSE_START_BUSY] > 2) ? meet_latency[REFUSE_START_BUSY] - 1 : 1;
+  int unsigned offset = meet_latency(REFUSE_START_BUSY) - meet_latency(REFUSE_CFG_LOCKED);
 
   env.write_config(cfg);
   meet_irq_setup();
@@ -619,12 +590,11 @@ task automatic errors_meet();
 
   // Responses do not matter here, so the demonstrator is masked and the oracle is not run
   env.demo_masked = env.mask_en;
-  meet_latency[REFUSE_CFG_LOCKED] = 1;
   fork
     meet_sample_irq();
   join_none
 
-  meet_measure();
+  meet_latencies();
 
   // Around a refused START
   for (int offset = 2; offset <= 3; offset++) begin
@@ -635,20 +605,20 @@ task automatic errors_meet();
   end
   meet_start_pair("check result and ABORT in the check", 1'b1, 2, 2);
 
-  // Inside a run, at the offsets where the latencies make the two meet and one later
+  // Inside a run, at the offsets where the two meet and one later
   for (int step = 0; step < 2; step++) begin
     int gap;
     meet_run_pair($sformatf("APPLY check result and CFG_LOCKED, step %0d", step), 0, 2 + step);
-    gap = meet_latency[REFUSE_APPLY_CHECK] - meet_latency[REFUSE_APPLY_PENDING];
+    gap = meet_latency(REFUSE_APPLY_CHECK) - meet_latency(REFUSE_APPLY_PENDING);
     meet_run_pair($sformatf("APPLY check result and APPLY_PENDING, step %0d", step), 1,
                   ((gap > 2) ? gap : 2) + step);
-    gap = meet_latency[REFUSE_APPLY_CHECK] - meet_latency[REFUSE_START_BUSY];
+    gap = meet_latency(REFUSE_APPLY_CHECK) - meet_latency(REFUSE_START_BUSY);
     meet_run_pair($sformatf("APPLY check result and START_BUSY, step %0d", step), 2,
                   ((gap > 2) ? gap : 2) + step);
-    gap = meet_latency[REFUSE_START_BUSY] - 1;
+    gap = meet_latency(REFUSE_START_BUSY) - meet_latency(REFUSE_CFG_LOCKED);
     meet_run_pair($sformatf("START_BUSY and CFG_LOCKED, step %0d", step), 3,
                   ((gap > 2) ? gap : 2) + step);
-    gap = meet_latency[REFUSE_APPLY_PENDING] - 1;
+    gap = meet_latency(REFUSE_APPLY_PENDING) - meet_latency(REFUSE_CFG_LOCKED);
     meet_run_pair($sformatf("APPLY_PENDING and CFG_LOCKED, step %0d", step), 4,
                   ((gap > 2) ? gap : 2) + step);
   end

@@ -425,6 +425,7 @@ module tb_model;
 
   // ABORT before and after the commit point of the second LOC pattern
   task automatic test_abort();
+    string expected;
     pl_tb_model m = small_run(
         mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 4, 2, 1
     );
@@ -438,6 +439,8 @@ module tb_model;
     expect_eq("abort before commit se_cell", m.se_cell(m.abs_cycle(24)), 4'hf);
     expect_eq("abort before commit strobes", m.strobes.size(), 6);
     expect_eq("abort before commit patterns", m.pattern_end, 1);
+    expect_eq("abort before commit PATTERN at the end of BUSY", m.pattern_fits(
+              m.end_cycle - 1, 1, expected), 1);
     expect_eq("abort before commit signatures", m.sigs.size(), 0);
     expect_eq("abort before commit status", m.status_end, 32'h70);
     expect_eq("abort before commit irq", m.irq_status_end, 4'b0100);
@@ -458,6 +461,7 @@ module tb_model;
   // ES and LOS aborts around the commit point, on the small ES and LOS runs above
   task automatic test_abort_modes();
     pl_tb_model m;
+    string expected;
 
     m = small_run(mode_word(MODE_ES, 2, 0, 1, 1), domain_word(4'h1, 2, 1, 1, 1), 2, 1, 1);
     m.add_abort(m.abs_cycle(14));
@@ -480,6 +484,10 @@ module tb_model;
     expect_eq("ES abort at commit no final unload", m.gate_en(m.abs_cycle(22)), 4'h0);
     expect_eq("ES abort at commit run cycles", m.run_cycles, 22);
     expect_eq("ES abort at commit patterns", m.pattern_end, 1);
+    expect_eq("ES abort at commit PATTERN in the window", m.pattern_fits(m.abs_cycle(20), 0,
+                                                                         expected), 1);
+    expect_eq("ES abort at commit PATTERN after the window", m.pattern_fits(m.abs_cycle(21), 1,
+                                                                            expected), 1);
 
     // Too late for the hold-update pipeline to reach the cells by B + W
     m = small_run(mode_word(MODE_ES, 2, 0, 1, 1), domain_word(4'h1, 2, 1, 1, 1), 2, 1, 1);
@@ -553,24 +561,35 @@ module tb_model;
     bit [63:0] unknown;
     m.predict();
 
-    // Windows end in run cycles 20 and 33, the next loads start in 21 and 34
+    // Windows end with run cycles 19 and 32, so the counts read from 20 and 33
     expect_eq("PATTERN before the first window ends", m.pattern_fits(m.abs_cycle(19), 0, expected),
               1);
     expect_eq("PATTERN early at 19", m.pattern_fits(m.abs_cycle(19), 1, expected), 0);
-    expect_eq("PATTERN 0 after the window", m.pattern_fits(m.abs_cycle(20), 0, expected), 1);
+    expect_eq("PATTERN late at 20", m.pattern_fits(m.abs_cycle(20), 0, expected), 0);
     expect_eq("PATTERN 1 after the window", m.pattern_fits(m.abs_cycle(20), 1, expected), 1);
-    expect_eq("PATTERN late at 21", m.pattern_fits(m.abs_cycle(21), 0, expected), 0);
     expect_eq("PATTERN 1 in the second load", m.pattern_fits(m.abs_cycle(30), 1, expected), 1);
+    expect_eq("PATTERN 1 at the end of the second window", m.pattern_fits(m.abs_cycle(32), 1,
+                                                                           expected), 1);
+    expect_eq("PATTERN 2 after the second window", m.pattern_fits(m.abs_cycle(33), 2, expected), 1);
     expect_eq("PATTERN 2 in the final unload", m.pattern_fits(m.abs_cycle(34), 2, expected), 1);
     expect_eq("PATTERN at the end", m.pattern_fits(m.end_cycle, 2, expected), 1);
     expect_eq("PATTERN over the count", m.pattern_fits(m.end_cycle, 3, expected), 0);
     m.prev_known   = 1;
     m.prev_pattern = 7;
-    expect_eq("PATTERN of the last run in the check", m.pattern_fits(m.abs_cycle(1), 7, expected),
+    expect_eq("PATTERN of the last run in the check", m.pattern_fits(m.abs_cycle(2), 7, expected),
               1);
-    expect_eq("PATTERN cleared in the check", m.pattern_fits(m.abs_cycle(1), 0, expected), 1);
+    expect_eq("PATTERN cleared early", m.pattern_fits(m.abs_cycle(2), 0, expected), 0);
+    expect_eq("PATTERN before the START", m.pattern_fits(m.start_cycle, 7, expected), 1);
+    expect_eq("PATTERN cleared after the check", m.pattern_fits(m.abs_cycle(3), 0, expected), 1);
     expect_eq("PATTERN of the last run after the check", m.pattern_fits(m.abs_cycle(3), 7, expected
               ), 0);
+
+    // A refused START leaves the last run's count
+    m = small_run(mode_word(MODE_LOC, 0, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 5, 2, 1);
+    m.prev_known   = 1;
+    m.prev_pattern = 7;
+    m.predict();
+    expect_eq("PATTERN after a refused START", m.pattern_fits(m.abs_cycle(5), 7, expected), 1);
 
     // The first compacted strobe is in run cycle 21 and the interval closes with the one in 29
     void'(m.misr_at(m.abs_cycle(23), value, unknown));
@@ -589,66 +608,102 @@ module tb_model;
     expect_eq("SIG after the signature", value, m.sigs[0].value);
   endtask
 
-  // Two refusals in one cycle: a check result before START_BUSY, and both before CFG_LOCKED
+  // Two refusals in one cycle: a check result before START_BUSY, START_BUSY before
+  // APPLY_PENDING, and every one before CFG_LOCKED
   task automatic test_error_order();
     pl_tb_model m;
-    err_code_e codes[$];
-    bit irqs[$];
+    err_code_e code;
+    bit irq;
 
     for (int offset = 2; offset <= 3; offset++) begin
       m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
-      m.errors.latency[REFUSE_START_CHECK] = 4;
-      m.errors.latency[REFUSE_START_BUSY] = 2;
       m.add_start(m.start_cycle + offset);
       m.predict();
       expect_eq($sformatf("START refused by its check, START at +%0d", offset), m.error_end,
                 (offset == 2) ? ERR_DIVIDER : ERR_START_BUSY);
-      expect_eq("the order is known", m.error_end_exact, 1);
+      m.error_at(m.start_cycle + 4, code, irq);
+      expect_eq($sformatf("ERROR before the check result, START at +%0d", offset), code,
+                ERR_NONE);
+      m.error_at(m.start_cycle + 5, code, irq);
+      expect_eq($sformatf("ERROR from a + 5, START at +%0d", offset), code, ERR_DIVIDER);
+      expect_eq("IRQ from a + 5", irq, 1);
+
+      m = small_run(mode_word(MODE_LOC, 2, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
+      m.tm_ready = 0;
+      m.add_start(m.start_cycle + offset);
+      m.predict();
+      expect_eq($sformatf("START_NO_TM, START at +%0d", offset), m.error_end,
+                (offset == 2) ? ERR_START_NO_TM : ERR_START_BUSY);
     end
 
-    // Without the latencies both orders are possible
+    // START_BUSY shows from a + 3
     m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
-    m.add_start(m.start_cycle + 2);
+    m.add_start(m.start_cycle + 1);
     m.predict();
-    m.error_at(m.start_cycle + 20, codes, irqs);
-    expect_eq("both orders open", codes.size(), 2);
+    m.error_at(m.start_cycle + 3, code, irq);
+    expect_eq("ERROR before START_BUSY", code, ERR_NONE);
+    m.error_at(m.start_cycle + 4, code, irq);
+    expect_eq("START_BUSY from a + 3", code, ERR_START_BUSY);
+    expect_eq("IRQ with START_BUSY", irq, 1);
+    m.error_at(m.start_cycle + 6, code, irq);
+    expect_eq("check result after START_BUSY", code, ERR_DIVIDER);
 
-    // A locked write in the check meets the result and loses
+    // A locked write in the check shows first and the result replaces it
     m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
-    m.errors.latency[REFUSE_START_CHECK] = 4;
     m.add_staged_write(m.start_cycle + 3);
     m.add_staged_write(m.start_cycle + 5);
     m.predict();
     expect_eq("staged write locked in run cycle 2", m.staged_locked(m.start_cycle + 3), 1);
     expect_eq("staged write open after a refused START", m.staged_locked(m.start_cycle + 5), 0);
-    m.error_at(m.start_cycle + 3, codes, irqs);
-    expect_eq("ERROR before the meeting", codes[0], ERR_NONE);
-    m.error_at(m.start_cycle + 4, codes, irqs);
-    expect_eq("ERROR at the meeting", codes[0], ERR_DIVIDER);
-    expect_eq("IRQ at the meeting", irqs[0], 1);
+    m.error_at(m.start_cycle + 3, code, irq);
+    expect_eq("ERROR before the locked write", code, ERR_NONE);
+    m.error_at(m.start_cycle + 4, code, irq);
+    expect_eq("ERROR after the locked write", code, ERR_CFG_LOCKED);
+    expect_eq("IRQ after the locked write", irq, 1);
+    m.error_at(m.start_cycle + 5, code, irq);
+    expect_eq("ERROR with the check result", code, ERR_DIVIDER);
 
     // A clear in the cycle the refusal is latched leaves both set
-    for (int offset = 3; offset <= 4; offset++) begin
+    for (int offset = 4; offset <= 5; offset++) begin
       m = small_run(mode_word(MODE_LOC, 0, 0, 0, 0), domain_word(4'h1, 1, 1, 1, 1), 8, 1, 1);
-      m.errors.latency[REFUSE_START_CHECK] = 4;
       m.add_error_clear(m.start_cycle + offset);
       m.predict();
       expect_eq($sformatf("ERROR with a clear at +%0d", offset), m.error_end,
-                (offset == 3) ? ERR_DIVIDER : ERR_NONE);
+                (offset == 4) ? ERR_DIVIDER : ERR_NONE);
       expect_eq($sformatf("IRQ with a clear at +%0d", offset), m.irq_status_end[IRQ_ERROR],
-                offset == 3);
+                offset == 4);
     end
 
     // A second APPLY while the first is still being checked
     m = small_run(mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 4, 3, 1);
     m.add_apply(m.abs_cycle(5), mode_word(MODE_LOS, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
     m.add_apply(m.abs_cycle(7), mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
-    m.errors.latency[REFUSE_APPLY_CHECK]   = 4;
-    m.errors.latency[REFUSE_APPLY_PENDING] = 2;
+    m.add_staged_write(m.abs_cycle(9));
     m.predict();
     expect_eq("APPLY of another launch mode", m.applies[0].error, ERR_MODE_INVALID);
     expect_eq("APPLY in its check", m.applies[1].error, ERR_APPLY_PENDING);
-    expect_eq("check result kept", m.error_end, ERR_MODE_INVALID);
+    expect_eq("CHECKING of the first APPLY", m.status_at(m.abs_cycle(7)), 32'h161);
+    expect_eq("no CHECKING after the second APPLY", m.status_at(m.abs_cycle(8)), 32'h061);
+    expect_eq("staged write after the first check", m.staged_locked(m.abs_cycle(9)), 0);
+    m.error_at(m.abs_cycle(9), code, irq);
+    expect_eq("no refusal before the meeting", code, ERR_NONE);
+    m.error_at(m.abs_cycle(10), code, irq);
+    expect_eq("check result kept", code, ERR_MODE_INVALID);
+    expect_eq("check result at the end", m.error_end, ERR_MODE_INVALID);
+
+    // START and APPLY in one write while an APPLY is pending
+    m = small_run(mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 4, 3, 1);
+    m.add_apply(m.abs_cycle(5), mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
+    m.add_apply(m.abs_cycle(9), mode_word(MODE_LOC, 2, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), '0);
+    m.add_start(m.abs_cycle(9));
+    m.predict();
+    expect_eq("APPLY while pending", m.applies[1].error, ERR_APPLY_PENDING);
+    expect_eq("no CHECKING after START_BUSY and APPLY_PENDING", m.status_at(m.abs_cycle(10)),
+              32'h0e1);
+    m.error_at(m.abs_cycle(11), code, irq);
+    expect_eq("nothing before a + 3", code, ERR_NONE);
+    m.error_at(m.abs_cycle(12), code, irq);
+    expect_eq("START_BUSY before APPLY_PENDING", code, ERR_START_BUSY);
   endtask
 
   // Top-up: channel seeds and data beats reach the generator as the Stimulus rules say
