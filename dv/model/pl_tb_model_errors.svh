@@ -68,8 +68,13 @@ class pl_tb_model_errors;
         int r = rank(refusals[i].kind);
         if (refusals[i].access + latency(refusals[i].kind) != v) continue;
         if (r == best && refusals[i].code != winner)
-          $fatal(1, "model: refusals %s and %s of one rank shown in cycle %0d",
-                 winner.name(), refusals[i].code.name(), v);
+          $fatal(
+              1,
+              "model: refusals %s and %s of one rank shown in cycle %0d",
+              winner.name(),
+              refusals[i].code.name(),
+              v
+          );
         if (r > best) begin
           best   = r;
           winner = refusals[i].code;

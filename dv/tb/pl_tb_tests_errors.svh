@@ -117,13 +117,9 @@ endfunction
 task automatic meet_latency_one(string what, pl_tb_refusal_e kind, longint unsigned access);
   longint unsigned rise = meet_irq_rise(access, access + 12);
   longint unsigned expected = access + longint'(meet_latency(kind)) + 1;
-  pl_tb_report::check(rise == expected, $sformatf(
-                      "%s in cycle %0d: o_irq rises in cycle %0d, expected %0d",
-                      what,
-                      access,
-                      rise,
-                      expected
-                      ));
+  pl_tb_report::check(
+      rise == expected, $sformatf(
+      "%s in cycle %0d: o_irq rises in cycle %0d, expected %0d", what, access, rise, expected));
 endtask
 
 task automatic meet_latencies();
@@ -322,7 +318,7 @@ task automatic meet_run_pair(string what, int unsigned pairing, int unsigned off
       items.push_back(meet_access(second, 1'b1, REG_CFG_CHAIN, 32'(cfg.chain_len)));
       model.add_apply(c + 2, refused_mode, cfg.domain_word(), cfg.static_mask);
       model.add_staged_write(second);
-      when = meet_when(c, REFUSE_APPLY_CHECK, second, REFUSE_CFG_LOCKED);
+      when = meet_when(c, REFUSE_APPLY_CHECK, c + 2, REFUSE_APPLY_PENDING);
     end
   endcase
   pl_tb_report::info($sformatf("%s: requests in cycles %0d and %0d, %s", what, c, second, when));

@@ -484,10 +484,10 @@ module tb_model;
     expect_eq("ES abort at commit no final unload", m.gate_en(m.abs_cycle(22)), 4'h0);
     expect_eq("ES abort at commit run cycles", m.run_cycles, 22);
     expect_eq("ES abort at commit patterns", m.pattern_end, 1);
-    expect_eq("ES abort at commit PATTERN in the window", m.pattern_fits(m.abs_cycle(20), 0,
-                                                                         expected), 1);
-    expect_eq("ES abort at commit PATTERN after the window", m.pattern_fits(m.abs_cycle(21), 1,
-                                                                            expected), 1);
+    expect_eq("ES abort at commit PATTERN in the window", m.pattern_fits(
+              m.abs_cycle(20), 0, expected), 1);
+    expect_eq("ES abort at commit PATTERN after the window", m.pattern_fits(
+              m.abs_cycle(21), 1, expected), 1);
 
     // Too late for the hold-update pipeline to reach the cells by B + W
     m = small_run(mode_word(MODE_ES, 2, 0, 1, 1), domain_word(4'h1, 2, 1, 1, 1), 2, 1, 1);
@@ -568,8 +568,8 @@ module tb_model;
     expect_eq("PATTERN late at 20", m.pattern_fits(m.abs_cycle(20), 0, expected), 0);
     expect_eq("PATTERN 1 after the window", m.pattern_fits(m.abs_cycle(20), 1, expected), 1);
     expect_eq("PATTERN 1 in the second load", m.pattern_fits(m.abs_cycle(30), 1, expected), 1);
-    expect_eq("PATTERN 1 at the end of the second window", m.pattern_fits(m.abs_cycle(32), 1,
-                                                                           expected), 1);
+    expect_eq("PATTERN 1 at the end of the second window", m.pattern_fits(
+              m.abs_cycle(32), 1, expected), 1);
     expect_eq("PATTERN 2 after the second window", m.pattern_fits(m.abs_cycle(33), 2, expected), 1);
     expect_eq("PATTERN 2 in the final unload", m.pattern_fits(m.abs_cycle(34), 2, expected), 1);
     expect_eq("PATTERN at the end", m.pattern_fits(m.end_cycle, 2, expected), 1);
@@ -586,7 +586,7 @@ module tb_model;
 
     // A refused START leaves the last run's count
     m = small_run(mode_word(MODE_LOC, 0, 0, 1, 0), domain_word(4'h1, 1, 1, 1, 1), 5, 2, 1);
-    m.prev_known   = 1;
+    m.prev_known = 1;
     m.prev_pattern = 7;
     m.predict();
     expect_eq("PATTERN after a refused START", m.pattern_fits(m.abs_cycle(5), 7, expected), 1);
@@ -622,8 +622,7 @@ module tb_model;
       expect_eq($sformatf("START refused by its check, START at +%0d", offset), m.error_end,
                 (offset == 2) ? ERR_DIVIDER : ERR_START_BUSY);
       m.error_at(m.start_cycle + 4, code, irq);
-      expect_eq($sformatf("ERROR before the check result, START at +%0d", offset), code,
-                ERR_NONE);
+      expect_eq($sformatf("ERROR before the check result, START at +%0d", offset), code, ERR_NONE);
       m.error_at(m.start_cycle + 5, code, irq);
       expect_eq($sformatf("ERROR from a + 5, START at +%0d", offset), code, ERR_DIVIDER);
       expect_eq("IRQ from a + 5", irq, 1);
