@@ -201,24 +201,10 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
   written by the designers of those units. The top-level tests and the reference model are
   independent of the RTL. `unit-regs` bounds the cycle of a TDR access to a six-cycle window
   instead of predicting it, and `unit-tdr` checks the exact timing.
-* The interface specification gives no cycle in which PATTERN counts a finished capture event,
-  nor the cycle in which it clears after START. A PATTERN read in a run is therefore accepted
-  anywhere between the number of capture windows that have ended and the number of events whose
-  next load has started (or whose run has ended after an abort), and in run cycles 0 to 2 as 0 or
-  the last run's count.
-* The specification bounds the cycle in which a refused START or APPLY shows in ERROR (by
-  *a* + 5) but does not fix it. `top-errors_meet` measures it from `o_irq` for each kind (5 cycles
-  for a check result and START_NO_TM, 3 for START_BUSY and APPLY_PENDING) and places the meetings
-  with it. Where the model is not given these latencies it accepts every order the bound allows.
-* The specification does not order START_BUSY, START_NO_TM and APPLY_PENDING against each other
-  in one cycle, which happens for START_NO_TM with a START two cycles later and for START and
-  APPLY in one write while an APPLY is pending. Nor does it say whether a START refused with
-  START_BUSY or an APPLY refused with APPLY_PENDING raises CHECKING and locks the staged
-  registers. The tests accept either outcome there (the block gives START_NO_TM, START_BUSY and
-  no lock).
-* On this block a check result never meets CFG_LOCKED in one cycle, because a check result shows
-  five cycles after its request and the lock of that check ends earlier. That row of Requests
-  that meet is checked only where the two are apart.
+* A check result and CFG_LOCKED meet in one cycle only when an APPLY refused by its check is
+  followed three cycles later by a new APPLY and one cycle after that by a staged write. APB
+  cannot place two transfers in consecutive cycles, and `top-errors_meet` does not place one of
+  them through the TDR, so that row of Requests that meet is checked only where the two are apart.
 * On a legal TAP path at 40 MHz the TDR overrun cannot occur; `top-tdr_overrun` reaches it by
   stopping `i_clk`. An `i_clk` reset that overlaps `i_trst_n` may go unreported.
 * The top-up stream files use L of 64 or less, so in `top-chan_topup_cube` every chain is masked
