@@ -30,19 +30,79 @@ module pl_tb_coverage
   default clocking @(posedge i_clk);
   endclocking
 
-  // Registers as written over APB
+  // Requests taken from the test data register
+  logic [TDR_WIDTH-1:0] tdr_shift_r;
+  logic [1:0] tdr_op;
+  logic [ADDR_W-1:0] tdr_addr;
+  logic tdr_take;
+
+  always_ff @(posedge i_tck) begin
+    if (i_tdr_select && i_tdr_shift) tdr_shift_r <= {i_tdi, tdr_shift_r[TDR_WIDTH-1:1]};
+  end
+
+  assign tdr_op   = tdr_shift_r[1:0];
+  assign tdr_addr = tdr_shift_r[14:3];
+  assign tdr_take = i_tdr_select && i_tdr_update;
+
+  // TDR writes reach i_clk through a toggle. We do not follow their data, so a TDR write only
+  // marks its register unknown, and a run configured or started through the TDR is not counted.
+  logic tdr_write_toggle_r = 1'b0;
+  logic [ADDR_W-1:0] tdr_write_addr_r;
+  logic [2:0] tdr_write_sync_r = '0;
+  logic tdr_write;
+
+  always_ff @(posedge i_tck) begin
+    if (tdr_take && tdr_op == 2'd2) begin
+      tdr_write_toggle_r <= !tdr_write_toggle_r;
+      tdr_write_addr_r   <= tdr_addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) tdr_write_sync_r <= {tdr_write_sync_r[1:0], tdr_write_toggle_r};
+
+  assign tdr_write = tdr_write_sync_r[2] != tdr_write_sync_r[1];
+
+  // Registers as written over APB, each with a flag that no TDR write has touched it since
+  localparam int unsigned SHADOW_COUNT = 5 + STATIC_MASK_WORDS;
+  localparam int unsigned SHADOW_MODE = 0;
+  localparam int unsigned SHADOW_DOMAIN = 1;
+  localparam int unsigned SHADOW_SEED_LO = 2;
+  localparam int unsigned SHADOW_SEED_HI = 3;
+  localparam int unsigned SHADOW_TEST_MODE = 4;
+  localparam int unsigned SHADOW_MASK0 = 5;
+
   logic apb_write;
   logic [DATA_W-1:0] mode_r;
   logic [DATA_W-1:0] domain_r;
   logic [2*DATA_W-1:0] seed_r;
   logic [STATIC_MASK_WORDS-1:0][DATA_W-1:0] mask_r;
   logic test_mode_r;
+  logic [SHADOW_COUNT-1:0] known_r;
   logic start;
+  logic apply;
+  logic tdr_control;
   logic abort_written_r;
   logic abort_acts_r;
 
+  function automatic int shadow_of(logic [ADDR_W-1:0] addr);
+    case (addr)
+      REG_CFG_MODE: return SHADOW_MODE;
+      REG_CFG_DOMAIN: return SHADOW_DOMAIN;
+      REG_CFG_SEED_LO: return SHADOW_SEED_LO;
+      REG_CFG_SEED_HI: return SHADOW_SEED_HI;
+      REG_TEST_MODE: return SHADOW_TEST_MODE;
+      default: begin
+        if (addr[ADDR_W-1:5] == REG_STATIC_MASK0[ADDR_W-1:5]) return SHADOW_MASK0 + int'(addr[4:2]);
+        return -1;
+      end
+    endcase
+  endfunction
+
   assign apb_write = i_rst_n && i_psel && i_penable && i_pready && i_pwrite && !i_pslverr;
   assign start = apb_write && i_paddr == REG_CTRL && i_pwdata[CTRL_START] && !i_pwdata[CTRL_ABORT];
+  assign apply = apb_write && i_paddr == REG_CTRL && i_pwdata[CTRL_APPLY];
+  assign tdr_control = tdr_write &&
+      (tdr_write_addr_r == REG_CTRL || tdr_write_addr_r == REG_TEST_MODE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -51,19 +111,26 @@ module pl_tb_coverage
       seed_r <= 64'd1;
       mask_r <= '0;
       test_mode_r <= 1'b0;
-    end else if (apb_write) begin
-      case (i_paddr)
-        REG_CFG_MODE: mode_r <= i_pwdata;
-        REG_CFG_DOMAIN: domain_r <= i_pwdata;
-        REG_CFG_SEED_LO: seed_r[31:0] <= i_pwdata;
-        REG_CFG_SEED_HI: seed_r[63:32] <= i_pwdata;
-        REG_TEST_MODE: test_mode_r <= i_pwdata[0];
-        default: begin
-          if (i_paddr[ADDR_W-1:5] == REG_STATIC_MASK0[ADDR_W-1:5]) begin
-            mask_r[i_paddr[4:2]] <= i_pwdata;
+      known_r <= '1;
+    end else begin
+      if (apb_write) begin
+        case (i_paddr)
+          REG_CFG_MODE: mode_r <= i_pwdata;
+          REG_CFG_DOMAIN: domain_r <= i_pwdata;
+          REG_CFG_SEED_LO: seed_r[31:0] <= i_pwdata;
+          REG_CFG_SEED_HI: seed_r[63:32] <= i_pwdata;
+          REG_TEST_MODE: test_mode_r <= i_pwdata[0];
+          default: begin
+            if (i_paddr[ADDR_W-1:5] == REG_STATIC_MASK0[ADDR_W-1:5]) begin
+              mask_r[i_paddr[4:2]] <= i_pwdata;
+            end
           end
-        end
-      endcase
+        endcase
+        if (shadow_of(i_paddr) >= 0) known_r[shadow_of(i_paddr)] <= 1'b1;
+      end
+      if (tdr_write && shadow_of(tdr_write_addr_r) >= 0) begin
+        known_r[shadow_of(tdr_write_addr_r)] <= 1'b0;
+      end
     end
   end
 
@@ -89,9 +156,11 @@ module pl_tb_coverage
   logic run_seed_new_r;
   logic run_started_r;
 
+  // An APPLY changes the run's configuration at a pattern boundary that the ports do not show,
+  // so the rest of that run is not counted either
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !test_mode_r) run_started_r <= 1'b0;
-    else if (start) run_started_r <= 1'b1;
+    if (!i_rst_n || !test_mode_r || apply || tdr_control) run_started_r <= 1'b0;
+    else if (start) run_started_r <= known_r == '1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -186,18 +255,6 @@ module pl_tb_coverage
 
   assign reset_edge = rst_prev_n_r && !i_rst_n;
 
-  // Requests taken from the test data register
-  logic [TDR_WIDTH-1:0] tdr_shift_r;
-  logic [1:0] tdr_op;
-  logic [ADDR_W-1:0] tdr_addr;
-
-  always_ff @(posedge i_tck) begin
-    if (i_tdr_select && i_tdr_shift) tdr_shift_r <= {i_tdi, tdr_shift_r[TDR_WIDTH-1:1]};
-  end
-
-  assign tdr_op   = tdr_shift_r[1:0];
-  assign tdr_addr = tdr_shift_r[14:3];
-
   // Corner cases
   c_abort_in_flight :
   cover property (armed_r && abort_acts_r && in_flight != 0);
@@ -218,8 +275,7 @@ module pl_tb_coverage
       run_ppm_r && !run_x_masked_r && func_pulse[X_CHAIN_DOMAIN] && async_toggled_r);
 
   c_tck_sig_read :
-  cover property (@(posedge i_tck) armed_r &&
-      i_tdr_select && i_tdr_update && tdr_op == 2'd1 && run_active &&
+  cover property (@(posedge i_tck) armed_r && tdr_take && tdr_op == 2'd1 && run_active &&
       (tdr_addr == REG_SIG_LO || tdr_addr == REG_SIG_HI));
 
   c_reset_in_capture :
