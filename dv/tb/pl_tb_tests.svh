@@ -57,6 +57,7 @@ class pl_tb_tests;
       "r9_los": r9(MODE_LOS);
       "r9_es": r9(MODE_ES);
       "x_unmasked": x_unmasked();
+      "mask_none": mask_none();
       "abort": abort();
       "checker_selftest": checker_selftest();
       default: begin
@@ -777,6 +778,36 @@ class pl_tb_tests;
     env.run(model, cfg);
     pl_tb_report::check(pl_tb_report::collected >= 2, $sformatf(
                         "the cell checkers reported %0d provoked errors", pl_tb_report::collected));
+  endtask
+
+  // Every static mask bit clear, with the X chains' domain off, so nothing is masked and every
+  // signature must match the model's
+  task automatic mask_none();
+    for (int i = 0; i < 2; i++) begin
+      pl_tb_cfg   cfg = env.new_cfg();
+      pl_tb_model model;
+      cfg.allowed_modes = built_modes();
+      cfg.unmask_x_chains = 1'b1;
+      cfg.max_extra_masks = 0;
+      cfg.max_patterns = 4;
+      do begin
+        env.randomize_valid(cfg);
+        cfg.domain_en[3] = 1'b0;
+        if (cfg.domain_en == 0) cfg.domain_en = 4'(1 << $urandom_range(2, 0));
+        cfg.chain_len = 256;
+        cfg.compare   = 1'b1;
+        cfg.post_randomize();
+      end while (env.check_cfg(
+          cfg
+      ) != ERR_NONE);
+      pl_tb_report::check(cfg.static_mask == 0, $sformatf(
+                          "%0d static mask bits set", $countones(cfg.static_mask)));
+      checked_run(cfg, model);
+      pl_tb_report::check(
+          model.pass_end && !model.fail_end && model.done_end, $sformatf(
+          "a run without masks should pass its own checkpoints: result %h", model.result_end));
+    end
+    env.set_test_mode(1'b0);
   endtask
 
   // Chains 14 and 15 unmasked with their domain on: the X must show as a failing interval
