@@ -1,16 +1,22 @@
-# Line and branch coverage of rtl/ over the unit and top-level test lists
+# Line and branch coverage of rtl/ and the test plan's cover points
 
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_MIN ?= 90
 COV_JOBS ?= 3
 
-# The default build runs the full lists
+# Every unit test, and those top-level tests of the default build that together with the unit
+# tests reach every point the whole top-level list reaches, with each cover point hit by two runs
+# where the whole list has two. The longest go first. The README names these runs.
 COV_UNIT_TESTS ?= $(UNIT_TESTS)
-COV_TOP_TESTS ?= $(TOP_TESTS)
+COV_TOP_TESTS ?= tdr_resets.2 chan_masks.2 chan_masks.1 tdr_resets.1 tdr_coherent.1 \
+  corner_reset_capture.1 corner_tm_exit.1 loc_random.3 busy_requests.1 chan_topup.2 mask_none.1 \
+  r1_apply_x.1 reset_traffic.1 corner_overhead.1 corner_overhead.2 errors.1 \
+  corner_abort_sweep.1 corner_abort_sweep.2 tdr_overrun.1 chan_topup_cube.1
 
 COV_DIR := $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data
-COV_RESULTS := $(COV_DIR)/test_results.txt
+COV_RUNS := $(COV_DIR)/runs.txt
+COV_RESULTS := $(BUILD)/results/coverage.txt
 COV_FLAGS := --coverage-line
 COV_TB := $(COV_DIR)/tb/Vtb_top
 COV_UNIT_BINS := $(foreach unit,$(COV_UNIT_TESTS),$(COV_DIR)/unit/$(unit)/Vtb_$(unit))
@@ -18,68 +24,82 @@ COV_UNIT_SOURCES := $(wildcard dv/unit/*/* dv/model/* dv/demo/*.sv dv/demo/files
 COV_TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/files.f dv/model/*.sv dv/model/*.svh \
   dv/demo/*.sv dv/demo/files.f)
 COV_PLUSARGS = +ROOT=$(CURDIR) +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST)
+COV_CHECKS := coverage_lines coverage_branches coverage_points
 
-.PHONY: coverage coverage-build coverage-report
+.PHONY: coverage coverage-runs coverage-report
 
 # The cover points of the test plan are bound into tb_top in this build only
 $(COV_TB): $(RTL_SV) $(COV_TB_SOURCES)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) --coverage-user --top-module tb_top \
-	  -f dv/tb/files.f dv/tb/pl_tb_coverage.sv -Mdir $(dir $@) -o Vtb_top > $(dir $@)build.log 2>&1 \
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --build-jobs $(COV_JOBS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	  $(COV_FLAGS) --coverage-user --top-module tb_top -f dv/tb/files.f dv/tb/pl_tb_coverage.sv \
+	  -Mdir $(dir $@) -o Vtb_top > $(dir $@)build.log 2>&1 \
 	  || { tail -40 $(dir $@)build.log; echo "coverage tb_top FAILED (build)"; exit 1; }
 
 $(COV_UNIT_BINS): $(COV_DIR)/unit/%: $(RTL_SV) $(COV_UNIT_SOURCES)
 	@mkdir -p $(dir $@)
-	@unit=$(notdir $(patsubst %/,%,$(dir $@))); \
-	  $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) --top-module tb_$$unit -f dv/unit/$$unit/files.f \
-	  -Mdir $(dir $@) -o Vtb_$$unit > $(dir $@)build.log 2>&1 \
+	+@unit=$(notdir $(patsubst %/,%,$(dir $@))); \
+	  $(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT) $(COV_FLAGS) \
+	  --top-module tb_$$unit -f dv/unit/$$unit/files.f -Mdir $(dir $@) -o Vtb_$$unit \
+	  > $(dir $@)build.log 2>&1 \
 	  || { tail -40 $(dir $@)build.log; echo "coverage unit $$unit FAILED (build)"; exit 1; }
 
-coverage-build: $(VENV)/.stamp $(DEMO_NETLIST) $(COV_UNIT_BINS) $(COV_TB)
-
 # One run of a unit or top-level test; its data file is written only when the simulation ends
-cov-unit-%:
+$(foreach unit,$(COV_UNIT_TESTS),$(eval cov-unit-$(unit): $(COV_DIR)/unit/$(unit)/Vtb_$(unit)))
+
+cov-unit-%: $(DEMO_NETLIST) $(VENV)/.stamp
 	@cd $(COV_DIR)/unit/$* && ./Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(COV_PLUSARGS) \
 	  +verilator+coverage+file+$(CURDIR)/$(COV_DATA)/unit-$*.dat > run.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "pass unit-$*"; \
-	  else echo "fail unit-$*"; fi >> $(CURDIR)/$(COV_RESULTS)
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "pass coverage-unit-$*"; \
+	  else echo "fail coverage-unit-$*"; fi | tee -a $(CURDIR)/$(COV_RUNS)
 
-cov-top-%:
+cov-top-%: $(COV_TB) $(DEMO_NETLIST) $(VENV)/.stamp
 	@name=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); seed=$${seed:-1}; \
 	  mkdir -p $(COV_DIR)/tb/run/$$name.$$seed; \
 	  cd $(COV_DIR)/tb/run/$$name.$$seed && $(CURDIR)/$(COV_TB) +verilator+rand+reset+2 \
 	  +verilator+seed+$$seed +TEST=$$name +SEED=$$seed $(COV_PLUSARGS) \
 	  +verilator+coverage+file+$(CURDIR)/$(COV_DATA)/top-$*.dat > run.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "pass top-$*"; \
-	  else echo "fail top-$*"; fi >> $(CURDIR)/$(COV_RESULTS)
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "pass coverage-top-$*"; \
+	  else echo "fail coverage-top-$*"; fi | tee -a $(CURDIR)/$(COV_RUNS)
 
-# A failing test that is not a known failure, or a passing test without its data file, fails the
-# target, after the report so the figures can still be read
-coverage: coverage-build
-	@rm -rf $(COV_DATA) $(COV_RESULTS); mkdir -p $(COV_DATA)
+# The testbench build goes first, and the unit tests run beside it
+coverage-runs:
+	@rm -rf $(COV_DATA) $(COV_RUNS); mkdir -p $(COV_DATA); touch $(COV_RUNS)
 	@start=$$(date +%s); \
-	  { for unit in $(COV_UNIT_TESTS); do echo cov-unit-$$unit; done; \
-	    for case in $(COV_TOP_TESTS); do echo cov-top-$$case; done; } \
-	  | xargs -P $(COV_JOBS) -I{} $(MAKE) --no-print-directory {}; \
-	  echo "tests ran in $$(( $$(date +%s) - start )) s"
+	  $(MAKE) --no-print-directory -k -j $(COV_JOBS) $(COV_TB) \
+	    $(addprefix cov-unit-,$(COV_UNIT_TESTS)) $(addprefix cov-top-,$(COV_TOP_TESTS)) || true; \
+	  echo "coverage builds and runs took $$(( $$(date +%s) - start )) s"
+
+# A test that failed or left no data file fails the target, after the report so that the
+# figures can still be read. A report that did not finish fails every check.
+coverage: $(VENV)/.stamp
+	@$(MAKE) --no-print-directory coverage-runs
 	@$(MAKE) --no-print-directory coverage-report
 
 coverage-report:
-	@rm -rf $(COV_DIR)/annotate
-	@bad=0; expected=0; \
+	@mkdir -p $(dir $(COV_RESULTS)); rm -rf $(COV_RESULTS) $(COV_DIR)/annotate $(COV_DIR)/merged.dat
+	@bad=0; \
 	  for name in $(addprefix unit-,$(COV_UNIT_TESTS)) $(addprefix top-,$(COV_TOP_TESTS)); do \
-	    expected=$$((expected + 1)); \
-	    if grep -qx "pass $$name" $(COV_RESULTS); then \
-	      [ -s $(COV_DATA)/$$name.dat ] || { echo "missing data file of $$name"; bad=1; }; \
-	    elif grep -qx "$$name" dv/known_failures.txt; then echo "known failure, no data: $$name"; \
-	    else echo "failed test: $$name (log under $(COV_DIR))"; bad=1; fi; \
+	    if grep -qx "pass coverage-$$name" $(COV_RUNS) 2>/dev/null; then \
+	      if [ -s $(COV_DATA)/$$name.dat ]; then echo "pass coverage-$$name" >> $(COV_RESULTS); \
+	      else echo "missing data file of $$name"; echo "fail coverage-$$name" >> $(COV_RESULTS); bad=1; fi; \
+	    else \
+	      echo "fail coverage-$$name" >> $(COV_RESULTS); \
+	      if grep -qx "$${name/#top-/top-111-}" dv/known_failures.txt; then echo "known failure, no data: $$name"; \
+	      else echo "failed or did not run: $$name (log under $(COV_DIR))"; bad=1; fi; \
+	    fi; \
 	  done; \
-	  [ $$(wc -l < $(COV_RESULTS)) -eq $$expected ] || { echo "test results incomplete"; bad=1; }; \
 	  echo $$bad > $(COV_DIR)/tests_bad.txt
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
-	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotate --annotate-all --annotate-min 1 \
-	  --annotate-points $(COV_DIR)/merged.dat > $(COV_DIR)/summary.txt
-	$(PYTHON) scripts/coverage_report.py --data $(COV_DIR)/merged.dat --summary $(COV_DIR)/summary.txt \
-	  --exclusions dv/coverage_exclusions.txt --tests $(COV_DATA)/top-*.dat --min $(COV_MIN) \
-	  --rtl $(RTL_SV) | tee $(COV_DIR)/report.txt
-	@[ $$(cat $(COV_DIR)/tests_bad.txt) -eq 0 ]
+	@$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat \
+	  && $(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotate --annotate-all --annotate-min 1 \
+	    --annotate-points $(COV_DIR)/merged.dat > $(COV_DIR)/summary.txt \
+	  && $(PYTHON) scripts/coverage_report.py --data $(COV_DIR)/merged.dat \
+	    --summary $(COV_DIR)/summary.txt --exclusions dv/coverage_exclusions.txt \
+	    --tests $(COV_DATA)/top-*.dat --min $(COV_MIN) --rtl $(RTL_SV) \
+	    --results $(COV_RESULTS) | tee $(COV_DIR)/report.txt; \
+	  for check in $(COV_CHECKS); do \
+	    grep -qE "^(pass|fail) $$check$$" $(COV_RESULTS) || echo "fail $$check" >> $(COV_RESULTS); \
+	  done
+	@passed=$$(grep -c '^pass ' $(COV_RESULTS)); failed=$$(grep -c '^fail ' $(COV_RESULTS)); \
+	  echo "coverage: $$passed passed, $$failed failed (results in $(COV_RESULTS))"; \
+	  ! grep -qE '^fail coverage_' $(COV_RESULTS) && [ $$(cat $(COV_DIR)/tests_bad.txt) -eq 0 ]

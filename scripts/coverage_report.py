@@ -9,6 +9,7 @@ from pathlib import Path
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY = re.compile(r"^\s+(line|branch|user)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)$")
 KINDS = ("line", "branch")
+CHECKS = {"line": "coverage_lines", "branch": "coverage_branches", "points": "coverage_points"}
 
 
 class Unparsed(Exception):
@@ -104,7 +105,14 @@ def main():
                         help="data files of the top-level tests, for the cover points")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--rtl", type=Path, nargs="+", required=True, help="RTL source files")
+    parser.add_argument("--results", type=Path, help="file to append one pass or fail line a check to")
     args = parser.parse_args()
+
+    def record(failed):
+        if args.results:
+            with args.results.open("a") as out:
+                for key, check in CHECKS.items():
+                    out.write(f"{'fail' if key in failed else 'pass'} {check}\n")
 
     try:
         points = read_data(args.data)
@@ -113,7 +121,13 @@ def main():
         tests, table = cover_points(args.tests)
     except (Unparsed, OSError, ValueError) as error:
         print(f"coverage report FAILED: {error}")
+        record(set(CHECKS))
         return 1
+    if not tests:
+        print("coverage report FAILED: no top-level test data for the cover points")
+        record(set(CHECKS))
+        return 1
+    # Each failure as (the check it fails, text)
     failures = []
 
     # The points read must add up to the tool's own totals
@@ -121,8 +135,8 @@ def main():
         hit = sum(1 for p in points if p["t"] == kind and p["count"] > 0)
         total = sum(1 for p in points if p["t"] == kind)
         if (hit, total) != summary[kind]:
-            failures.append(f"{kind} points read {hit}/{total} differ from the summary "
-                            f"{summary[kind][0]}/{summary[kind][1]}")
+            failures.append((kind, f"{kind} points read {hit}/{total} differ from the summary "
+                                   f"{summary[kind][0]}/{summary[kind][1]}"))
 
     by_file = defaultdict(list)
     for p in points:
@@ -150,7 +164,7 @@ def main():
                 rule["points"] += 1
                 excluded += 1
                 if count > 0:
-                    failures.append(f"{path}:{line}: excluded by {rule['where']} but reached")
+                    failures.append((kind, f"{path}:{line}: excluded by {rule['where']} but reached"))
                 continue
             figures[kind][1] += 1
             if count > 0:
@@ -164,10 +178,12 @@ def main():
 
     for rule in rules:
         if rule["points"] == 0:
-            failures.append(f"{rule['where']}: the exclusion matches no point")
+            for kind in KINDS:
+                failures.append((kind, f"{rule['where']}: the exclusion matches no point"))
     for name in sorted(set(by_file) - set(str(path) for path in args.rtl)):
         if name.startswith("rtl/"):
-            failures.append(f"{name}: has points but is not in the RTL file list")
+            for kind in KINDS:
+                failures.append((kind, f"{name}: has points but is not in the RTL file list"))
 
     print(f"{'file':36} {'line':>20} {'branch':>20} {'excl':>5}")
     for path, figures, excluded in rows:
@@ -195,15 +211,18 @@ def main():
             print(f"  {name:44} {status:6} {' '.join(h.removeprefix('top-') for h in hits)}")
         missed = [name for name in table if not any(table[name].values())]
         print(f"{len(table) - len(missed)} of {len(table)} cover points hit")
-        failures += [f"cover point {name} missed by every test" for name in missed]
+        failures += [("points", f"cover point {name} missed by every test") for name in missed]
+    if not table:
+        failures.append(("points", "no cover points in the data"))
 
     for kind in KINDS:
         if grand[kind][1] == 0:
-            failures.append(f"no {kind} points of the RTL in the data")
+            failures.append((kind, f"no {kind} points of the RTL in the data"))
         elif percent(*grand[kind]) < args.min:
-            failures.append(f"{kind} coverage {percent(*grand[kind]):.1f}% is below {args.min}%")
-    for failure in failures:
+            failures.append((kind, f"{kind} coverage {percent(*grand[kind]):.1f}% is below {args.min}%"))
+    for kind, failure in failures:
         print(f"FAIL {failure}")
+    record({kind for kind, _ in failures})
     print("coverage FAILED" if failures else "coverage passed")
     return 1 if failures else 0
 
