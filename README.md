@@ -86,7 +86,7 @@ kyupy among them).
 | `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy |
 | `make encode` | the top-up encoding measurement alone |
 | `make tfcov` | transition-fault coverage of the demonstrator over the whole fault list, ES against LOC |
-| `make coverage` | line and branch coverage of `rtl/` over the unit tests and the default build's top-level tests, and the test plan's cover points |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, over the unit tests and 20 top-level tests of the default build (`COV_JOBS` jobs, results in `build/results/coverage.txt`) |
 | `make formal` | the SymbiYosys proofs, four at a time |
 | `make equiv` | eqy proof that the wrapped demonstrator partition with test mode off is the functional design |
 | `make synth` | synthesis and slow-corner timing with the OpenROAD flow on ASAP7 |
@@ -121,8 +121,9 @@ as written there.
 | transition-fault coverage, 16,384 LOC patterns | at least 10 points below ES | 59.21% (61.82% without tied lines), 22.74 points below ES | `make tfcov` |
 | transition-fault coverage, sample of 10,000 faults | as above | ES 82.04% +-0.75, LOC 59.20% +-0.96 (95% intervals), 22.84 points apart | `make test` |
 | per-pattern overhead | at most 12 cycles | every configuration above 12 is refused; 12 runs and matches the model in each mode | `make top-corner_overhead.1` |
-| line and branch coverage of `rtl/` | 90% | 248 of 248 lines (100%), 453 of 460 branches (98.5%), 8 exclusions each with its reason; measured before the top-level TDR tests were added | `make coverage` |
-| cover points of the test plan | all hit | 57 of 59, in the same run; the TCK read of the signature mid-run and a run with no static mask were not hit then | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 249 of 249 line points (100%), 453 of 460 branch points (98.5%), 8 exclusions each with its reason | `make coverage` |
+| cover points of the test plan | all hit | 59 of 59, in the same run | `make coverage` |
+| coverage run time | | 15 minutes with `COV_JOBS=3` and no compiler cache on this machine while a layout ran, 11 of them for the instrumented testbench build | `make coverage` |
 | test-off equivalence of the demonstrator partition | proved | proved, 703 of 703 partitions, default build | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved | `make formal` |
 | pulse-count, spacing and settle rules | proved | bounded proof, depth 40, D = 1 and L = 5 | `make formal` |
@@ -132,6 +133,20 @@ as written there.
 | control outputs after reset, netlist from X | all known | 201 checks of 22 control outputs, all known | `make gls-reset` |
 | one top-level test on the netlist | passes | `loc_smoke.1` passed on the synthesized netlist of an earlier commit, before the last RTL changes of this release | `make gls-top` |
 | CI run | about 10 minutes | 31 minutes on this 8-core machine (lint and elab 1 minute, tests 26 with the eight testbench builds, mutants 7) | `.ci/run` |
+
+The coverage figures come from one `make coverage` run over the eleven unit tests and these
+top-level tests of the default build: `tdr_resets.1`, `tdr_resets.2`, `chan_masks.1`,
+`chan_masks.2`, `tdr_coherent.1`, `corner_reset_capture.1`, `corner_tm_exit.1`, `loc_random.3`,
+`busy_requests.1`, `chan_topup.2`, `mask_none.1`, `r1_apply_x.1`, `reset_traffic.1`,
+`corner_overhead.1`, `corner_overhead.2`, `errors.1`, `corner_abort_sweep.1`,
+`corner_abort_sweep.2`, `tdr_overrun.1` and `chan_topup_cube.1`. They were chosen from one
+coverage run of all 49 default-build tests and `mask_none.1`. With the unit tests they reach
+every line and branch point that the whole list reaches, and each cover point is hit by two of
+them wherever the whole list hits it twice. They take a third of the whole list's run time.
+Verilator counts a line point per statement block, and the 249 line points span 794 source
+lines. The cover points are bound into the instrumented testbench only. That testbench ran
+`tdr_coherent.1` in 32.6 and 32.9 s against 29.6 and 34.9 s for the plain one, so the
+instrumentation costs about 10%.
 
 The worst setup paths at the slow corner all start at the sequencer's abort flag and end in the
 clock controller (gate enables and strobe outputs), 32 cells deep. Per unit, from an earlier
@@ -177,9 +192,23 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
 * The routed-net check of `make pnr-report` counts a net as routed when it has any wire, so a
   partly routed net would pass it.
 * `make coverage`, `make formal` and `make equiv` are not part of CI. Their figures come from
-  single runs: coverage on the tree before the top-level TDR tests, formal in an earlier release,
-  equivalence on this release. The clock-controller proof is bounded at depth 40 for D = 1 and
-  L = 5 with one pattern.
+  single runs: coverage and equivalence on this release, formal in an earlier release. The
+  clock-controller proof is bounded at depth 40 for D = 1 and L = 5 with one pattern.
+* Seven branch points of the clock controller are missed. Four are the `if` branches of
+  `mark_age` and `last_age` that end in a `return`: Verilator 5.052 does not count such a branch
+  even when it is taken (a five-line function shows it), so they stay in the figure as missed.
+  The other three are the conditions on a first pulse exactly LEAD + 4 cycles into the run
+  (`pl_lbist_clkctl.sv` lines 706, 707 and 739).
+* Coverage is measured on the default build over the unit tests and 20 of its 49 top-level tests
+  (see Measured results). The other tests and the seven other builds run only in `make test`,
+  without instrumentation.
+* The cover points follow the configuration written over APB. A TDR write to a configuration,
+  control or test-mode register stops the counting until a START over APB finds no register
+  written through the TDR since, and an APPLY stops it for the rest of its run. So runs started
+  through the TDR or changed by an APPLY add nothing to the configuration cover points.
+* The cover points for a run without static masks, the TCK read of the signature mid-run and the
+  default seed are each hit by one test only (`mask_none.1`, `tdr_coherent.1` and
+  `chan_topup_cube.1`).
 * The test-off equivalence is proved for the default build only (`HOLD_LATCH_EN` = 1, two
   pipeline stages). It assumes the clock-gate latches and the distribution pipelines hold their
   functional values, which they reach after reset. eqy's `sat` strategy reported a planted bug as
