@@ -51,7 +51,11 @@ Sequencer (``pl_lbist_seq``, ``pl_lbist_cfg_check``)
 
 Clock controller (``pl_lbist_clkctl``)
   Owns every cycle inside an event. It produces the gate enables, the early scan enable and hold
-  update, the data-path strobes and the test-mode entry and exit.
+  update, the data-path strobes and the test-mode entry and exit. It wires three parts. The gate
+  engine (``pl_lbist_clkctl_gate``) takes the commands and makes the gate enables, the strobes and
+  the commit point. The lead engine (``pl_lbist_clkctl_lead``) runs ahead of it by the pipeline
+  depths and hands out scan enable and hold update. The control (``pl_lbist_clkctl_ctrl``) holds
+  the test-mode sequence, the abort and drain, and the placing of the first pulse of a run.
 
 Pattern source (``pl_lbist_prpg``)
   The 64-bit ring generator, the phase shifter to 256 chains with the registered chain scan-ins,
