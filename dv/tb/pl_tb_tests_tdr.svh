@@ -45,6 +45,13 @@ function int unsigned tdr_rti();
   return $urandom_range(3, 1);
 endfunction
 
+function bit [31:0] tdr_capability();
+  return 32'(env.hold_latch_en) << CAP_HOLD_LATCH | 32'(env.decomp_en) << CAP_DECOMP
+      | 32'(env.mask_en) << CAP_MASK | 32'h1 << CAP_TDR | 32'(env.se_pipe_stages) << CAP_SE_PIPE_LSB
+      | 32'(env.hu_pipe_stages) << CAP_HU_PIPE_LSB | 32'(NUM_DOMAINS) << CAP_DOMAINS_LSB
+      | 32'(CHECKPOINT_DEPTH) << CAP_DEPTH_LSB;
+endfunction
+
 // A random pause in one scan out of four
 function void tdr_pause(output int pause_after, output int unsigned pause_cycles);
   pause_after  = -1;
@@ -462,10 +469,7 @@ task automatic tdr_regs();
                       "second capture after power-on: ", pl_tb_tap::show(answer)});
 
   // Read-only identification
-  capability = 32'(env.hold_latch_en) << CAP_HOLD_LATCH | 32'(env.decomp_en) << CAP_DECOMP
-      | 32'(env.mask_en) << CAP_MASK | 32'h1 << CAP_TDR | 32'(env.se_pipe_stages) << CAP_SE_PIPE_LSB
-      | 32'(env.hu_pipe_stages) << CAP_HU_PIPE_LSB | 32'(NUM_DOMAINS) << CAP_DOMAINS_LSB
-      | 32'(CHECKPOINT_DEPTH) << CAP_DEPTH_LSB;
+  capability = tdr_capability();
   tdr_expect(REG_ID, BLOCK_ID, "ID");
   tdr_expect(REG_CAPABILITY, capability, "CAPABILITY");
   tdr_expect(REG_STATUS, 32'h0, "STATUS");
@@ -1196,7 +1200,9 @@ task automatic tdr_meet();
   env.apb.write_ok(REG_IRQ_STATUS, 32'hf);
 endtask
 
-// TCK side predicted edge by edge from the request and answer edges of the specification
+// TCK side predicted edge by edge from the request and answer edges of the specification. The
+// answered fields are what a capture reports, and the request fields belong to the request in
+// flight until its answer is taken.
 typedef struct {
   bit        in_flight;
   longint    answer;
@@ -1205,6 +1211,9 @@ typedef struct {
   bit        tag;
   bit        error;
   bit [31:0] rdata;
+  bit        request_tag;
+  bit        request_error;
+  bit [31:0] request_rdata;
   bit        overrun;
   bit [31:0] seed_lo;
 } tdr_edge_model_t;
@@ -1214,8 +1223,10 @@ longint tck_edge;
 bit chain_at_update;
 bit [TDR_WIDTH-1:0] chain_word;
 bit [TDR_WIDTH-1:0] chain_last;
+int unsigned chain_requests;
 int unsigned chain_drops;
 int unsigned chain_overruns_seen;
+int unsigned chain_both_seen;
 
 function void edge_restart();
   edge_model.in_flight = 1'b0;
@@ -1225,6 +1236,9 @@ function void edge_restart();
   edge_model.tag = 1'b0;
   edge_model.error = 1'b0;
   edge_model.rdata = '0;
+  edge_model.request_tag = 1'b0;
+  edge_model.request_error = 1'b0;
+  edge_model.request_rdata = '0;
   edge_model.overrun = 1'b0;
   tck_edge = 0;
   chain_at_update = 1'b0;
@@ -1236,28 +1250,35 @@ function void edge_settle(longint e);
     edge_model.in_flight = 1'b0;
     edge_model.answered = 1'b1;
     edge_model.last_answer = edge_model.answer;
+    edge_model.tag = edge_model.request_tag;
+    edge_model.error = edge_model.request_error;
+    edge_model.rdata = edge_model.request_rdata;
   end
 endfunction
 
-// The few registers a chained scan can reach
+// The registers a chained scan can reach. A short scan turns the response into the next word,
+// so its address is made of response bits and lands on ID, CAPABILITY or an unmapped address.
 function void edge_access(bit [TDR_WIDTH-1:0] word);
   bit write = word[1:0] == TDR_WRITE;
   bit [11:0] addr = word[14:3];
   bit [31:0] data = word[46:15];
-  edge_model.error = 1'b0;
-  edge_model.rdata = '0;
-  if (addr[1:0] != 0) edge_model.error = 1'b1;
-  else if (addr == REG_ID && write) edge_model.error = 1'b1;
-  else if (addr == REG_ID) edge_model.rdata = BLOCK_ID;
+  bit unmapped = addr[1:0] != 0 || addr >= REG_CHECKPOINT0 + 12'(8 * CHECKPOINT_DEPTH);
+  edge_model.request_error = 1'b0;
+  edge_model.request_rdata = '0;
+  if (unmapped) edge_model.request_error = 1'b1;
+  else if ((addr == REG_ID || addr == REG_CAPABILITY) && write) edge_model.request_error = 1'b1;
+  else if (addr == REG_ID) edge_model.request_rdata = BLOCK_ID;
+  else if (addr == REG_CAPABILITY) edge_model.request_rdata = tdr_capability();
   else if (addr == REG_CFG_SEED_LO && write) edge_model.seed_lo = data;
-  else if (addr == REG_CFG_SEED_LO) edge_model.rdata = edge_model.seed_lo;
+  else if (addr == REG_CFG_SEED_LO) edge_model.request_rdata = edge_model.seed_lo;
   else
     pl_tb_report::error($sformatf("a chained scan reached address %h, which is not predicted", addr
                         ));
 endfunction
 
 // Update-DR left at edge e. A request is in flight up to and including its answer edge, and its
-// level rises no earlier than three edges after the previous answer.
+// level rises no earlier than three edges after the previous answer. An answer that no capture
+// has taken yet stays done beside the new request.
 function void edge_update(longint e, bit [TDR_WIDTH-1:0] word);
   if (word[1:0] == TDR_NOP || word[1:0] == TDR_NOP3) return;
   edge_settle(e - 1);
@@ -1267,10 +1288,10 @@ function void edge_update(longint e, bit [TDR_WIDTH-1:0] word);
     return;
   end
   edge_model.in_flight = 1'b1;
-  edge_model.answered = 1'b0;
   edge_model.answer = ((e > edge_model.last_answer + 3) ? e : edge_model.last_answer + 3) + 3;
-  edge_model.tag = word[2];
+  edge_model.request_tag = word[2];
   edge_access(word);
+  chain_requests++;
 endfunction
 
 // Capture-DR left at edge c
@@ -1291,8 +1312,9 @@ function bit [TDR_WIDTH-1:0] edge_capture(longint c);
 endfunction
 
 // One DR scan of the given number of shifts, from Run-Test/Idle or straight from the Update-DR
-// of the previous scan, stopping in Update-DR. Every TCK edge is counted, so nothing may wait
-// between two scans. The shifted-out bits are checked against the prediction.
+// of the previous scan, stopping in Update-DR. A scan of no shifts goes from Capture-DR through
+// Exit1-DR, so Update-DR takes the captured response itself. Every TCK edge is counted, so
+// nothing may wait between two scans. The shifted-out bits are checked against the prediction.
 task automatic chain_scan(int unsigned bits, bit [TDR_WIDTH-1:0] tdi, string what);
   bit unused;
   bit [TDR_WIDTH-1:0] seen = '0;
@@ -1304,7 +1326,7 @@ task automatic chain_scan(int unsigned bits, bit [TDR_WIDTH-1:0] tdi, string wha
   if (chain_at_update) edge_update(tck_edge, chain_word);
   env.tap.step(1'b0, 1'b0, unused);
   tck_edge++;
-  env.tap.step(1'b0, 1'b0, unused);
+  env.tap.step(bits == 0, 1'b0, unused);
   tck_edge++;
   capture_edge = tck_edge;
   chain_last   = edge_capture(capture_edge);
@@ -1317,9 +1339,12 @@ task automatic chain_scan(int unsigned bits, bit [TDR_WIDTH-1:0] tdi, string wha
   env.tap.step(1'b1, 1'b0, unused);
   tck_edge++;
   chain_at_update = 1'b1;
-  chain_word = (bits == TDR_WIDTH) ? tdi : (chain_last >> bits) | (tdi << (TDR_WIDTH - bits));
+  if (bits == TDR_WIDTH) chain_word = tdi;
+  else if (bits == 0) chain_word = chain_last;
+  else chain_word = (chain_last >> bits) | (tdi << (TDR_WIDTH - bits));
 
   if (bits == TDR_WIDTH && seen[3]) chain_overruns_seen++;
+  if (bits == TDR_WIDTH && seen[0] && seen[2]) chain_both_seen++;
   pl_tb_report::check(((seen ^ chain_last) & known) == 0, $sformatf(
                       "%s, capture at edge %0d: expected %h seen %h (%0d bits shifted out)",
                       what,
@@ -1350,11 +1375,12 @@ function bit [TDR_WIDTH-1:0] chain_request();
   endcase
 endfunction
 
-// A whole-word request, then scans of the given number of shifts straight after it, then
+// A whole-word request, then scans of the given numbers of shifts straight after it, then
 // whole-word no-op scans until the prediction shows nothing left in flight
-task automatic chain_trial(int unsigned bits, int unsigned count);
+task automatic chain_trial(int unsigned lengths[$]);
   bit [TDR_WIDTH-1:0] response;
   int unsigned polls = 0;
+  string text = "";
 
   // Nothing pending or sticky when the chain starts
   do begin
@@ -1363,16 +1389,20 @@ task automatic chain_trial(int unsigned bits, int unsigned count);
   end while (response[3:0] != 0 && polls < 6);
   pl_tb_report::check(response[4:0] == 0, $sformatf("TDR not idle before a chain: %h", response));
   edge_restart();
+  chain_requests = 0;
   chain_drops = 0;
 
+  foreach (lengths[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", lengths[k])};
+  if (lengths.size() == 0) text = "of no scans";
   chain_scan(TDR_WIDTH, chain_request(), "whole-word request");
-  for (int k = 1; k <= int'(count); k++) begin
+  foreach (lengths[k]) begin
     bit [TDR_WIDTH-1:0] tdi = TDR_WIDTH'({$urandom, $urandom});
-    if (bits == TDR_WIDTH) tdi = chain_request();
-    chain_scan(bits, tdi, $sformatf("%0d-bit scan %0d of %0d", bits, k, count));
+    if (lengths[k] == TDR_WIDTH) tdi = chain_request();
+    chain_scan(lengths[k], tdi, $sformatf(
+               "%0d-bit scan %0d of the chain %s", lengths[k], k + 1, text));
   end
-  chain_scan(TDR_WIDTH, pl_tb_tap::word(TDR_NOP, '0, '0, 1'b0), $sformatf(
-             "whole-word no-op after %0d %0d-bit scans", count, bits));
+  chain_scan(TDR_WIDTH, pl_tb_tap::word(TDR_NOP, '0, '0, 1'b0), {
+             "whole-word no-op after the chain ", text});
   polls = 0;
   do begin
     chain_idle(2);
@@ -1380,50 +1410,98 @@ task automatic chain_trial(int unsigned bits, int unsigned count);
     polls++;
   end while ((chain_last[0] || chain_last[2]) && polls < 4);
   chain_idle(1);
-  pl_tb_report::info(
-      $sformatf(
-      "%0d scans of %0d bits after a whole word, %0d dropped as predicted", count, bits, chain_drops
-      ));
+  pl_tb_report::info($sformatf(
+                     "chain %s after a whole word: %0d requests, %0d dropped as predicted",
+                     text,
+                     chain_requests,
+                     chain_drops
+                     ));
 endtask
 
-// Chained DR scans of one bit fall one edge further behind with each request until one is
-// dropped with overrun, and scans of two or more bits never are
+function automatic void chain_lengths(output int unsigned lengths[$], input int unsigned bits,
+                                      input int unsigned count);
+  lengths.delete();
+  repeat (count) lengths.push_back(bits);
+endfunction
+
+// Chained DR scans of at most one bit, whose words are made of the captured responses, and
+// chains of two or more bits, which are never dropped
 task automatic tdr_short_scans();
   bit [31:0] word;
+  int unsigned lengths[$];
+  int unsigned one_bit_requests = 0;
   int unsigned one_bit_drops = 0;
+  int unsigned one_bit_overruns = 0;
+  int unsigned mixed_drops = 0;
   int unsigned longer_drops = 0;
 
-  env.set_deadline(800000);
+  env.set_deadline(1200000);
   tdr_wait_ready();
   edge_model.seed_lo = $urandom;
   env.apb.write_ok(REG_CFG_SEED_LO, edge_model.seed_lo);
   tdr_expect(REG_ID, BLOCK_ID, "ID");
 
-  // Every length up to the second drop, so that each capture position is seen whole once
+  // Every one-bit chain up to ten scans, so that each capture position is seen whole once. The
+  // word taken at each Update-DR is the response shifted by one, with op {busy, error}.
   chain_overruns_seen = 0;
+  chain_both_seen = 0;
   for (int count = 0; count <= 10; count++) begin
-    chain_trial(1, count);
+    chain_lengths(lengths, 1, count);
+    chain_trial(lengths);
+    one_bit_requests += chain_requests;
     one_bit_drops += chain_drops;
   end
+  one_bit_overruns = chain_overruns_seen;
   pl_tb_report::info($sformatf(
-                     "one-bit chains: %0d drops predicted, %0d overruns captured whole",
+                     {
+                       "one-bit chains: %0d requests and %0d drops predicted, %0d overruns and ",
+                       "%0d answers beside a request captured whole"
+                     },
+                     one_bit_requests,
                      one_bit_drops,
+                     one_bit_overruns,
+                     chain_both_seen
+                     ));
+  pl_tb_report::check(one_bit_requests > 11 && chain_both_seen != 0, $sformatf(
+                      "one-bit chains: %0d requests, %0d captures with done and busy",
+                      one_bit_requests,
+                      chain_both_seen
+                      ));
+
+  // Scans of zero and one bit mixed. A zero-bit scan right after a one-bit write takes its
+  // Update-DR at the answer edge of that write, so it is dropped with overrun.
+  chain_overruns_seen = 0;
+  lengths = {1, 0};
+  chain_trial(lengths);
+  mixed_drops += chain_drops;
+  for (int round = 0; round < 10; round++) begin
+    lengths.delete();
+    repeat ($urandom_range(8, 2)) lengths.push_back($urandom_range(1, 0));
+    chain_trial(lengths);
+    mixed_drops += chain_drops;
+  end
+  pl_tb_report::info($sformatf(
+                     "zero- and one-bit chains: %0d drops predicted, %0d overruns captured whole",
+                     mixed_drops,
                      chain_overruns_seen
                      ));
-  pl_tb_report::check(one_bit_drops != 0 && chain_overruns_seen != 0, $sformatf(
-                      "one-bit chains: %0d drops predicted, %0d overruns captured",
-                      one_bit_drops,
+  pl_tb_report::check(mixed_drops != 0 && chain_overruns_seen != 0, $sformatf(
+                      "zero- and one-bit chains: %0d drops predicted, %0d overruns captured",
+                      mixed_drops,
                       chain_overruns_seen
                       ));
 
   chain_overruns_seen = 0;
   for (int round = 0; round < 4; round++) begin
-    chain_trial(2, $urandom_range(16, 4));
+    chain_lengths(lengths, 2, $urandom_range(16, 4));
+    chain_trial(lengths);
     longer_drops += chain_drops;
   end
-  chain_trial(3, 6);
+  chain_lengths(lengths, 3, 6);
+  chain_trial(lengths);
   longer_drops += chain_drops;
-  chain_trial(TDR_WIDTH, 5);
+  chain_lengths(lengths, TDR_WIDTH, 5);
+  chain_trial(lengths);
   longer_drops += chain_drops;
   pl_tb_report::info($sformatf(
                      "chains of two or more bits: %0d drops predicted, %0d overruns captured whole",
@@ -1442,13 +1520,16 @@ task automatic tdr_short_scans();
   tdr_expect(REG_ID, BLOCK_ID, "ID after the chains");
 endtask
 
-// Holding registers after an i_clk reset alone. MISR_LO is read in a run through both ports.
-// TRST keeps the TDR's high word, and i_rst_n clears both.
+// Holding registers after an i_clk reset alone. MISR_LO and SIG_LO are read in a run through
+// the TDR, and MISR_LO through APB. TRST keeps the TDR's high words, and i_rst_n clears both
+// ports' words.
 task automatic tdr_hold_reset();
   pl_tb_cfg cfg;
   pl_tb_model plan;
   bit [31:0] word;
   bit [31:0] tdr_high = '0;
+  bit [31:0] sig_high = '0;
+  bit [31:0] cycles_high;
   bit [31:0] apb_high = '0;
   bit [TDR_WIDTH-1:0] response;
   bit slverr;
@@ -1459,16 +1540,17 @@ task automatic tdr_hold_reset();
   env.set_deadline(800000);
   tdr_wait_ready();
 
-  // Long loads, so that the reads fall inside the run
+  // Long loads, so that the reads fall inside the run, and an interval per pattern
   cfg = env.new_cfg();
   cfg.allowed_modes = built_modes();
-  cfg.min_patterns = 4;
-  cfg.max_patterns = 4;
+  cfg.min_patterns = 8;
+  cfg.max_patterns = 8;
   do begin
     env.randomize_valid(cfg);
-    cfg.divider   = 4'(MAX_DIVIDER);
-    cfg.chain_len = 9'(NUM_CHAINS);
-    cfg.compare   = 1'b0;
+    cfg.divider      = 4'(MAX_DIVIDER);
+    cfg.chain_len    = 9'(NUM_CHAINS);
+    cfg.interval_len = 16'd1;
+    cfg.compare      = 1'b0;
     cfg.post_randomize();
   end while (env.check_cfg(
       cfg
@@ -1480,6 +1562,8 @@ task automatic tdr_hold_reset();
   plan = env.timing_model(cfg, env.probe.cycle + 24);
   foreach (plan.strobes[j])
     if (first_strobe == 0 && plan.strobes[j].compact) first_strobe = plan.strobes[j].cycle;
+  pl_tb_report::check(plan.sigs.size() > 1, $sformatf(
+                      "the run closes %0d intervals, at least two are needed", plan.sigs.size()));
   tdr_set_checkers(cfg);
   env.apb.write(REG_CTRL, 32'h1 << CTRL_START, slverr, access, plan.start_cycle);
   env.wait_until(first_strobe + 64);
@@ -1496,11 +1580,21 @@ task automatic tdr_hold_reset();
   pl_tb_report::check(
       tdr_high != 0 && apb_high != 0, $sformatf(
       "MISR high word in the run: %h through the TDR, %h through APB", tdr_high, apb_high));
+  tdr_read(REG_CYCLES_LO, word);
+  tdr_read(REG_CYCLES_HI, cycles_high);
+
+  // SIG of the first interval, read before the second one closes
+  if (plan.sigs.size() != 0) env.wait_until(longint'(plan.sigs[0].cycle) + 8);
+  tdr_read(REG_SIG_LO, word);
+  tdr_read(REG_SIG_HI, sig_high);
+  pl_tb_report::check(sig_high != 0, "SIG high word 0 through the TDR in the run");
 
   // TRST resets the TCK side only
   env.tap.trst_reset();
   env.tap.load_ir();
   tdr_expect(REG_MISR_HI, tdr_high, "MISR_HI after TRST");
+  tdr_expect(REG_SIG_HI, sig_high, "SIG_HI after TRST");
+  tdr_expect(REG_CYCLES_HI, cycles_high, "CYCLES_HI after TRST");
   env.apb.read_ok(REG_STATUS, word);
   pl_tb_report::check(word[STAT_BUSY], $sformatf("STATUS %h, the run should still be busy", word));
 
@@ -1520,6 +1614,8 @@ task automatic tdr_hold_reset();
                       "%0d captures reported the i_clk reset, last response %h", reports, response
                       ));
   tdr_expect(REG_MISR_HI, 32'h0, "MISR_HI through the TDR after an i_clk reset");
+  tdr_expect(REG_SIG_HI, 32'h0, "SIG_HI through the TDR after an i_clk reset");
+  tdr_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI through the TDR after an i_clk reset");
   env.apb.read_ok(REG_MISR_HI, word);
   pl_tb_report::check(word == 0, $sformatf("APB MISR_HI %h after the TDR read", word));
 endtask
