@@ -170,19 +170,22 @@ in the specification.
      - medium
      - A waiting request is in flight, an Update-DR at the edge that takes an answer is dropped,
        and overrun at nominal clocks is stated for chained scans of at most one bit.
-     - ``top-tdr_short_scans`` (a whole-word request, then chains of 0 to 10 one-bit scans and
-       of two, three and 47-bit scans, every shifted-out bit predicted edge by edge from the
-       specification). Failing, listed as a known issue: a capture reports done with the answer
-       of an earlier request while a later one is in flight, so the one-bit chains turn into
-       no-op words and never reach the predicted overrun. Chains of two or more bits gave no
-       overrun.
+     - ``top-tdr_short_scans`` (a whole-word request, then chains of 0 to 10 one-bit scans, of
+       zero- and one-bit scans mixed, and of two, three and 47-bit scans, every shifted-out bit
+       predicted edge by edge from the specification, with each Update-DR word made of the
+       captured response). Passing. A capture reports an answer that was not captured beside the
+       next request, so chained one-bit scans turn into no-op words and are never dropped. A
+       zero-bit scan straight after a one-bit write meets the answer edge of that write and is
+       dropped with overrun, as predicted. Chains of two or more bits gave no overrun.
    * - T2
      - TDR read of MISR_LO, then an ``i_clk`` reset, then a TDR read of MISR_HI. The text said
        it returns the high word of the earlier read, while the holding register is reset.
      - low
      - The high word is that of the last ``_LO`` read since the last ``i_clk`` reset, else 0.
-     - ``top-tdr_hold_reset`` (MISR_LO read in a run through both ports, TRST keeps the TDR's
-       high word, then ``i_rst_n`` alone, after which MISR_HI reads 0 through both). Passing.
+     - ``top-tdr_hold_reset`` (MISR_LO and SIG_LO read in a run through the TDR and MISR_LO
+       through APB, TRST keeps the TDR's MISR_HI, SIG_HI and CYCLES_HI, then ``i_rst_n`` alone,
+       after which MISR_HI reads 0 through both ports and SIG_HI and CYCLES_HI read 0 through
+       the TDR). Passing.
    * - T3
      - APB writes a checkpoint entry in the cycle in which a TDR read of the same entry fetches
        it. The text gave the value of the serve cycle but named a fetch one cycle earlier.

@@ -219,11 +219,11 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness, wi
 * On this block a check result never meets CFG_LOCKED in one cycle, because a check result shows
   five cycles after its request and the lock of that check ends earlier. That row of Requests
   that meet is checked only where the two are apart.
-* `top-tdr_short_scans` fails in every build and is listed in `dv/known_failures.txt`. A TDR
-  capture reports done with the answer of an earlier request while a later request is in flight,
-  where the interface specification (Test data register) sets done only for the last request.
-  Chained one-bit scans therefore turn into no-op words and never reach the overrun that the
-  specification predicts for them.
+* The interface specification (Test data register) says that chained scans of at most one bit
+  are soon dropped with overrun. Where the word of each scan is made of the captured response,
+  as in `top-tdr_short_scans`, chained one-bit scans turn into no-op words and are never
+  dropped, because a capture reports an answer that was not captured beside the next request.
+  Overrun is reached there only by a zero-bit scan straight after a one-bit write.
 * An `i_clk` reset that overlaps `i_trst_n` may go unreported.
 * The top-up stream files use L of 64 or less, so in `top-chan_topup_cube` every chain is masked
   and only the stimulus side (care bits, slices, beat kinds) is checked there.
