@@ -163,10 +163,10 @@ in the specification.
        through the TDR.
      - A rule for the tester, not checked by the block or a test. Listed as a known issue.
    * - T1
-     - DR scans of one bit each, back to back at 40 MHz TCK. Each request waits three edges for
-       the previous acknowledge to fall, so every scan falls one edge further behind, and the
-       fifth Update-DR comes while the fourth request still waits. It is dropped with overrun,
-       against the old claim that overrun needs a stopped ``i_clk``.
+     - DR scans of at most one bit, back to back at 40 MHz TCK. A request may then wait for the
+       previous acknowledge to fall, and an Update-DR can come while it waits or at the edge that
+       takes an answer (a scan of no bit right after a one-bit write). It is dropped with
+       overrun, against the old claim that overrun needs a stopped ``i_clk``.
      - medium
      - A waiting request is in flight, an Update-DR at the edge that takes an answer is dropped,
        and overrun at nominal clocks is stated for chained scans of at most one bit.

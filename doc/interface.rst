@@ -905,9 +905,9 @@ is in flight from the Update-DR that takes it to the edge that takes its answer,
 time it waits to raise its level (see Back-to-back requests), and an Update-DR at the very edge
 that takes the answer is dropped too. At 40 MHz TCK and 320 MHz ``i_clk`` the answer is back
 before the next Update-DR of any scan that shifts at least two bits, so overrun is seen only when
-``i_clk`` is stopped or much slower, or when scans of at most one bit follow each other. Such
-scans fall one more TCK edge behind with each request (Back-to-back requests), so a chain of them
-is soon dropped with overrun. The
+``i_clk`` is stopped or much slower, or after scans of at most one bit. For example, a scan that
+shifts no bit right after a one-bit scan whose word was a write has its Update-DR at the edge
+that takes that write's answer, and it is dropped with overrun. The
 clock side is down from an ``i_clk`` reset until it has seen, after the reset, the TCK side
 acknowledge the reset with the request line idle, so a held request is never run twice. The TCK
 side sees the clock side come back up at most eight TCK periods after ``i_rst_n`` rises (at 40 MHz
