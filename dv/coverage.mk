@@ -11,7 +11,7 @@ COV_UNIT_TESTS ?= $(UNIT_TESTS)
 COV_TOP_TESTS ?= tdr_resets.2 chan_masks.2 chan_masks.1 tdr_resets.1 tdr_coherent.1 \
   corner_reset_capture.1 corner_tm_exit.1 loc_random.3 busy_requests.1 chan_topup.2 mask_none.1 \
   r1_apply_x.1 reset_traffic.1 corner_overhead.1 corner_overhead.2 errors.1 \
-  corner_abort_sweep.1 corner_abort_sweep.2 tdr_overrun.1 chan_topup_cube.1
+  corner_abort_sweep.1 corner_abort_sweep.2 tdr_overrun.1 chan_topup_cube.1 mode_random.1
 
 COV_DIR := $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data
