@@ -10,10 +10,11 @@ create_clock -name i_tck -period 25000 [get_ports i_tck]
 # The flops outside every port (APB bridge, partition scan cells, tester channel retiming, TAP
 # controller) hang on the same clock trees as the block. The port delays are therefore given
 # against virtual twins of the two clocks that carry the neighbours' insertion delay as source
-# latency. We take 250 ps on i_clk and 100 ps on TCK, a little below what the block's own flops
-# see after the clock tree, so that hold is still repaired for the remaining skew. Without this
-# the minimum input delays start at an ideal edge and every input path gets about 270 ps of hold
-# buffers. A virtual clock keeps only source latency through the flow's clock tree step.
+# latency. We take 250 ps on i_clk and 100 ps on TCK, about the block's own insertion delay at
+# the slow corner. Without this the minimum input delays start at an ideal edge and every input
+# path gets about 270 ps of hold buffers. A virtual clock keeps only source latency through the
+# flow's clock tree step. Note that one figure serves both corners, while the block's own tree is
+# only about 140 ps at the fast corner, so outputs come out short of hold there.
 create_clock -name v_clk -period 3125
 create_clock -name v_tck -period 25000
 set_clock_latency -source 250 [get_clocks v_clk]
