@@ -213,10 +213,10 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
 * The routed layout is of the RTL before the channel input register and before the clock
   controller and register unit were split into parts. The release RTL was synthesized and timed
   (`make synth`) and simulated as a netlist (`make gls-reset`, `make gls-top`), but not laid out.
-* The CI run takes 28 minutes on 8 cores, within the half hour, but it rests on the default
-  build's 56 top-level tests and the ten testbench builds, which take 22 of them. About 175
-  core-minutes mean about 90 minutes on a 2-core machine, inside the two-hour CI limit with less
-  margin. `make equiv` stays outside CI, because it takes about 18 minutes on its own.
+* On a 2-core machine the CI run is expected to take about 90 minutes (175 core-minutes measured
+  on 8 cores), inside the two-hour limit with little margin. The ten testbench builds and the
+  default build's 56 top-level tests take most of it. `make equiv` stays outside CI, because it
+  takes about 18 minutes on its own.
 * A run that uses the channels must be started through APB, because a START through the test data
   register is served in one of two cycles that the tester cannot see before the first seed beat.
   The block does not refuse such a START (interface specification, Channels).
