@@ -227,11 +227,14 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   simulation (`unit-formal`). No planted bug targets the two-pattern tasks.
 * Seven branch points of the clock controller are missed in `make coverage`. Four are `if`
   branches that end in a `return`, which Verilator 5.052 does not count even when taken. The other
-  three are a first pulse exactly LEAD + 4 cycles into the run, which no test reaches.
-* Coverage is measured on the default build over the unit tests and 20 of its top-level tests.
+  three are a first pulse exactly LEAD + 4 cycles into the run, which no coverage run reaches. The
+  pipeline builds at four stages may reach it, but they are not instrumented.
+* Coverage is measured on the default build over the unit tests and 21 of its top-level tests.
   The cover points follow the configuration written over APB, so runs started through the TDR or
-  changed by an APPLY add nothing to the configuration cover points. Three cover points are hit by
-  one test each (`mask_none.1`, `tdr_coherent.1`, `chan_topup_cube.1`).
+  changed by an APPLY add nothing to the configuration cover points. Five cover points are hit by
+  one test each (`mode_random.1`, `corner_abort_sweep.1`, `mask_none.1`, `chan_topup_cube.1`,
+  `tdr_coherent.1`), so a change of random stream in one test can lose them, as it lost the
+  one-domain set 0010 once.
 * The test-off equivalence (`make equiv`, outside CI because it takes about 18 minutes) is proved
   for the default build only, on an earlier commit. It assumes the clock-gate latches and the
   distribution pipelines hold their functional values, which they reach after reset. eqy's `sat`
