@@ -134,6 +134,7 @@ module pl_lbist_clkctl_gate
   logic [AGE_W-1:0] source_mark;
   logic [AGE_W-1:0] source_last;
   logic source_ok;
+  // The next command carries every field, and the engine reads only its own
   /* verilator lint_off UNUSEDSIGNAL */
   clk_cmd_t next_cmd;
   /* verilator lint_on UNUSEDSIGNAL */

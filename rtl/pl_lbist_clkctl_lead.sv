@@ -73,6 +73,7 @@ module pl_lbist_clkctl_lead
   logic [COUNT_W-1:0] lead_hu_fall_r;
   logic lead_hu_fall_pending_r;
   logic lead_known;
+  // The lead's command carries every field, and the lead reads only its own
   /* verilator lint_off UNUSEDSIGNAL */
   clk_cmd_t lead_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
