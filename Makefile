@@ -98,14 +98,15 @@ define record_in
   tail -1 $(LOG_DIR)/$(1).txt
 endef
 
-# Closing count of results file $(1) over the checks $(2) of target $(3). A check without a line
-# did not run, and gets a fail line. Only failures missing from dv/known_failures.txt fail it.
+# Closing count of results file $(1) over the checks $(2) of target $(3), whose logs are in $(4)
+# or else in LOG_DIR. A check without a line did not run, and gets a fail line. Only failures
+# missing from dv/known_failures.txt fail it.
 define summarize
 @passed=0; failed=0; unexpected=0; \
   for name in $(2); do \
     if grep -qx "pass $$name" $(1); then passed=$$((passed + 1)); continue; fi; \
     failed=$$((failed + 1)); \
-    if grep -qx "fail $$name" $(1); then why="log $(LOG_DIR)/$$name.txt"; \
+    if grep -qx "fail $$name" $(1); then why="log $(or $(4),$(LOG_DIR)/$$name.txt)"; \
     else why="did not run"; echo "fail $$name" >> $(1); fi; \
     if grep -qx "$$name" dv/known_failures.txt; then echo "known failure: $$name ($$why)"; \
     else echo "unexpected failure: $$name ($$why)"; unexpected=$$((unexpected + 1)); fi; \

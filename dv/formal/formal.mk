@@ -16,6 +16,9 @@ FORMAL_TASKS := \
 
 .PHONY: formal formal-planted
 
+# One check name per task, as the results file spells it
+FORMAL_CHECKS := $(foreach run,$(FORMAL_TASKS),formal-$(subst :,-,$(run)))
+
 # Tasks run side by side, each on one core
 FORMAL_JOBS ?= 3
 
@@ -28,15 +31,7 @@ formal:
 	    > $(FORMAL_BUILD)/$$file.$$task.result 2>&1; rc=$$?; cat $(FORMAL_BUILD)/$$file.$$task.result; \
 	    if [ $$rc -eq 0 ]; then echo "pass formal-$$file-$$task" >> $(FORMAL_RESULTS); \
 	    else echo "fail formal-$$file-$$task" >> $(FORMAL_RESULTS); fi' || true
-	@passed=0; failed=0; \
-	for run in $(FORMAL_TASKS); do \
-	  name=formal-$${run%%:*}-$${run#*:}; \
-	  if grep -qx "pass $$name" $(FORMAL_RESULTS); then passed=$$((passed + 1)); continue; fi; \
-	  failed=$$((failed + 1)); \
-	  grep -qx "fail $$name" $(FORMAL_RESULTS) || echo "fail $$name" >> $(FORMAL_RESULTS); \
-	done; \
-	echo "formal: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	$(call summarize,$(FORMAL_RESULTS),$(FORMAL_CHECKS),formal,$(FORMAL_BUILD))
 
 # Every planted bug must make its proof fail
 formal-planted:
