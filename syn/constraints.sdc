@@ -8,17 +8,29 @@ create_clock -name i_tck -period 25000 [get_ports i_tck]
 
 # Neighbour clocks
 # The flops outside every port (APB bridge, partition scan cells, tester channel retiming, TAP
-# controller) hang on the same clock trees as the block. The port delays are therefore given
-# against virtual twins of the two clocks that carry the neighbours' insertion delay as source
-# latency. We take 250 ps on i_clk and 100 ps on TCK, about the block's own insertion delay at
-# the slow corner. Without this the minimum input delays start at an ideal edge and every input
-# path gets about 270 ps of hold buffers. A virtual clock keeps only source latency through the
-# flow's clock tree step. Note that one figure serves both corners, while the block's own tree is
-# only about 140 ps at the fast corner, so outputs come out short of hold there.
-create_clock -name v_clk -period 3125
-create_clock -name v_tck -period 25000
-set_clock_latency -source 250 [get_clocks v_clk]
-set_clock_latency -source 100 [get_clocks v_tck]
+# controller) hang on the same clock trees as the block, at the same depth as its own flops. We
+# therefore give every port delay against the clock as it arrives at one leaf flop of the block
+# (-reference_pin), not against an ideal edge. After the clock tree step that arrival is the
+# propagated insertion delay of the corner being timed, so the neighbours' latency is about
+# 250 ps at WC and 140 ps at BC, as the block's own tree is. One fixed source latency on a virtual
+# clock served both corners in the previous layout and left outputs short of hold at BC.
+# The leaf on i_clk is a flop of the compactor's chain scan-out register, which sits beside the
+# chain ports. TCK has one small tree, and any of its flops serves.
+proc pl_leaf_clock_pin { clock pattern } {
+  set pins {}
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    set name [get_full_name $pin]
+    if { [string match $pattern $name] } {
+      lappend pins $name
+    }
+  }
+  if { [llength $pins] == 0 } {
+    error "constraints: no register clock pin of $clock matches $pattern"
+  }
+  return [get_pins [lindex [lsort $pins] 0]]
+}
+set clk_leaf [pl_leaf_clock_pin i_clk *u_compactor*so_r*]
+set tck_leaf [pl_leaf_clock_pin i_tck *]
 
 # Clock domain crossings
 # TCK and i_clk come from unrelated sources, and the test data register is the only logic that
@@ -26,12 +38,12 @@ set_clock_latency -source 100 [get_clocks v_tck]
 # two-flop synchronizer, and the far side samples the bus only after it has seen the level. We cap
 # every crossing path, bus and level alike, at one i_clk period without clock latency, so a bus
 # bit never lags its level by more than a cycle of the two that the far side waits.
-set_max_delay -ignore_clock_latency -from [get_clocks {i_tck v_tck}] -to [get_clocks {i_clk v_clk}] 3125
-set_max_delay -ignore_clock_latency -from [get_clocks {i_clk v_clk}] -to [get_clocks {i_tck v_tck}] 3125
+set_max_delay -ignore_clock_latency -from [get_clocks i_tck] -to [get_clocks i_clk] 3125
+set_max_delay -ignore_clock_latency -from [get_clocks i_clk] -to [get_clocks i_tck] 3125
 
 # Hold across the two clocks has no meaning, because their edges have no fixed relation.
-set_false_path -hold -from [get_clocks {i_tck v_tck}] -to [get_clocks {i_clk v_clk}]
-set_false_path -hold -from [get_clocks {i_clk v_clk}] -to [get_clocks {i_tck v_tck}]
+set_false_path -hold -from [get_clocks i_tck] -to [get_clocks i_clk]
+set_false_path -hold -from [get_clocks i_clk] -to [get_clocks i_tck]
 
 # Port groups
 set clk_inputs [get_ports {i_rst_n i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
@@ -53,18 +65,18 @@ set_load 4 [all_outputs]
 # setup plus the route to the block edge. The minimum input delay is the clock-to-output of the
 # fastest ASAP7 flop at the fast corner (about 30 ps) with no wire. The minimum output delay is
 # minus the hold time of such a flop, rounded up to 10 ps.
-set_input_delay -max 625 -clock v_clk $clk_inputs
-set_input_delay -min 30 -clock v_clk $clk_inputs
-set_output_delay -max 625 -clock v_clk $clk_outputs
-set_output_delay -min -10 -clock v_clk $clk_outputs
+set_input_delay -max 625 -clock i_clk -reference_pin $clk_leaf $clk_inputs
+set_input_delay -min 30 -clock i_clk -reference_pin $clk_leaf $clk_inputs
+set_output_delay -max 625 -clock i_clk -reference_pin $clk_leaf $clk_outputs
+set_output_delay -min -10 -clock i_clk -reference_pin $clk_leaf $clk_outputs
 
 # i_tck ports
 # The TAP controller sits elsewhere on the chip, so we allow it the same 20% of the TCK period
 # (5000 ps). The minimum delays follow the same flop figures as on i_clk.
-set_input_delay -max 5000 -clock v_tck $tck_inputs
-set_input_delay -min 30 -clock v_tck $tck_inputs
-set_output_delay -max 5000 -clock v_tck $tck_outputs
-set_output_delay -min -10 -clock v_tck $tck_outputs
+set_input_delay -max 5000 -clock i_tck -reference_pin $tck_leaf $tck_inputs
+set_input_delay -min 30 -clock i_tck -reference_pin $tck_leaf $tck_inputs
+set_output_delay -max 5000 -clock i_tck -reference_pin $tck_leaf $tck_outputs
+set_output_delay -min -10 -clock i_tck -reference_pin $tck_leaf $tck_outputs
 
 # Reset
 # i_rst_n asserts the block reset at once through the reset synchronizer's output gate and is
