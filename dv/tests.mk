@@ -102,8 +102,13 @@ $(DEMO_NETLIST): $(wildcard dv/demo/*.sv) dv/demo/demo_netlist.tcl dv/demo/demo_
 unit-demo: $(DEMO_NETLIST)
 unit-demo: UNIT_ARGS = +ROOT=$(CURDIR) +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST)
 
-# Top-level testbench of one build, in $(BUILD)/tb_<build>
-$(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
+# Top-level testbench of one build, in $(BUILD)/tb_<build>. The binaries are named targets, so
+# that make top-BUILD-NAME.SEED takes the rule of its own build even when only the default
+# build's testbench is there.
+TB_BUILDS := $(BUILDS) $(PIPE_BUILDS)
+TB_BINARIES := $(foreach build,$(TB_BUILDS),$(BUILD)/tb_$(build)/Vtb_top)
+
+$(TB_BINARIES): $(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
 	@mkdir -p $(@D)
 	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
 	  --top-module tb_top -f dv/tb/files.f $(call build_params,$*) -Mdir $(@D) -o Vtb_top \
@@ -124,8 +129,10 @@ define run_top
   else echo "top $$name seed $$seed build $$build FAILED (exit $$rc)"; exit 1; fi
 endef
 
-# make top-NAME.SEED runs the default build, make top-BUILD-NAME.SEED any other
+# make top-NAME.SEED runs the default build, make top-BUILD-NAME.SEED any other. A name that
+# starts with a build is refused here rather than run on the default build.
 top-%: $(BUILD)/tb_111/Vtb_top $(DEMO_NETLIST) $(VENV)/.stamp
+	$(if $(filter $(addsuffix -%,$(TB_BUILDS)),$*),$(error top-$* matched the default build's rule))
 	$(call run_top,111,$*)
 
 define top_rules
@@ -135,7 +142,7 @@ top-$(1)-%: $(BUILD)/tb_$(1)/Vtb_top $(DEMO_NETLIST) $(VENV)/.stamp
 check-top-$(1)-%: $(BUILD)/tb_$(1)/Vtb_top $(DEMO_NETLIST) $(VENV)/.stamp
 	$$(call record,top-$(1)-$$*)
 endef
-$(foreach build,$(BUILDS) $(PIPE_BUILDS),$(eval $(call top_rules,$(build))))
+$(foreach build,$(TB_BUILDS),$(eval $(call top_rules,$(build))))
 
 # Top-up encoding target of the requirements
 ENCODE_ARGS ?=
