@@ -83,9 +83,18 @@ class Netlist:
         if hasattr(logic_sim.c_prop_4v_cpu, "py_func"):
             logic_sim.c_prop_4v_cpu = numba.njit(cache=True)(logic_sim.c_prop_4v_cpu.py_func)
 
-        circuit = self._load(path)
         self.logic = logic
-        self.sim = logic_sim.LogicSim4V(circuit, sims=2)
+        self.sim, self.state_in, self.state_out, self.reset, self.sources = self._cached(
+            path, ".sim.pkl", lambda: self._build(self._load(path), logic_sim))
+
+        self.to_mv = np.array([logic.ZERO, logic.ONE, logic.UNKNOWN], dtype=np.uint8)
+        self.from_mv = np.full(256, X, dtype=np.uint8)
+        self.from_mv[logic.ZERO] = ZERO
+        self.from_mv[logic.ONE] = ONE
+
+    @staticmethod
+    def _build(circuit, logic_sim):
+        sim = logic_sim.LogicSim4V(circuit, sims=2)
         position = {node.name: index for index, node in enumerate(circuit.s_nodes)}
 
         def ports(name, width):
@@ -95,37 +104,38 @@ class Netlist:
                 raise OracleError(f"netlist has no port {missing[0]}")
             return np.array([position[entry] for entry in names])
 
-        self.state_in = ports("i_state", CELLS)
-        self.state_out = ports("o_state_nxt", CELLS)
-        self.reset = ports("i_rst_n", 1)
-        self.sources = np.concatenate([ports("i_sram_rd_data", 32), ports("i_async_in", 1)])
+        sources = np.concatenate([ports("i_sram_rd_data", 32), ports("i_async_in", 1)])
+        return sim, ports("i_state", CELLS), ports("o_state_nxt", CELLS), ports("i_rst_n", 1), sources
 
-        self.to_mv = np.array([logic.ZERO, logic.ONE, logic.UNKNOWN], dtype=np.uint8)
-        self.from_mv = np.full(256, X, dtype=np.uint8)
-        self.from_mv[logic.ZERO] = ZERO
-        self.from_mv[logic.ONE] = ONE
+    @staticmethod
+    def _cached(path, suffix, build):
+        """The object that build() makes from the netlist, kept in a pickle beside it."""
+        stamp = os.stat(path)
+        key = (os.path.abspath(path), stamp.st_size, stamp.st_mtime_ns)
+        cache = path + suffix
+        try:
+            with open(cache, "rb") as handle:
+                cached_key, value = pickle.load(handle)
+            if cached_key == key:
+                return value
+        except (OSError, EOFError, pickle.UnpicklingError, ValueError):
+            pass
+        value = build()
+        temporary = f"{cache}.{os.getpid()}"
+        with open(temporary, "wb") as handle:
+            pickle.dump((key, value), handle)
+        os.replace(temporary, cache)
+        return value
 
     @staticmethod
     def _load(path):
-        stamp = os.stat(path)
-        key = (os.path.abspath(path), stamp.st_size, stamp.st_mtime_ns)
-        cache = path + ".kyupy.pkl"
-        try:
-            with open(cache, "rb") as handle:
-                cached_key, circuit = pickle.load(handle)
-            if cached_key == key:
-                return circuit
-        except (OSError, EOFError, pickle.UnpicklingError, ValueError):
-            pass
         # Parsing needs kyupy's cell library, whose import alone takes several seconds
-        from kyupy import verilog
+        def parse():
+            from kyupy import verilog
 
-        circuit = verilog.load(path)
-        temporary = f"{cache}.{os.getpid()}"
-        with open(temporary, "wb") as handle:
-            pickle.dump((key, circuit), handle)
-        os.replace(temporary, cache)
-        return circuit
+            return verilog.load(path)
+
+        return Netlist._cached(path, ".kyupy.pkl", parse)
 
     def evaluate(self, state, reference):
         """Next state of every cell. Slot 0 sees the X sources as X, slot 1 ties them to 0."""
