@@ -18,23 +18,14 @@ COV_DATA := $(COV_DIR)/data
 COV_RUNS := $(COV_DIR)/runs.txt
 COV_RESULTS := $(BUILD)/results/coverage.txt
 COV_FLAGS := --coverage-line
-COV_TB := $(COV_DIR)/tb/Vtb_top
+COV_TB := $(BUILD)/tb_111/Vtb_top
+COV_TB_FLAGS := $(COV_FLAGS) --coverage-user dv/tb/pl_tb_coverage.sv
 COV_UNIT_BINS := $(foreach unit,$(COV_UNIT_TESTS),$(COV_DIR)/unit/$(unit)/Vtb_$(unit))
 COV_UNIT_SOURCES := $(wildcard dv/unit/*/* dv/model/* dv/demo/*.sv dv/demo/files.f dv/formal/*.sv)
-COV_TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/files.f dv/model/*.sv dv/model/*.svh \
-  dv/demo/*.sv dv/demo/files.f)
 COV_PLUSARGS = +ROOT=$(CURDIR) +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST)
 COV_CHECKS := coverage_lines coverage_branches coverage_points
 
 .PHONY: coverage coverage-runs coverage-report
-
-# The cover points of the test plan are bound into tb_top in this build only
-$(COV_TB): $(RTL_SV) $(COV_TB_SOURCES)
-	@mkdir -p $(dir $@)
-	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --build-jobs $(COV_JOBS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
-	  $(COV_FLAGS) --coverage-user --top-module tb_top -f dv/tb/files.f dv/tb/pl_tb_coverage.sv \
-	  -Mdir $(dir $@) -o Vtb_top > $(dir $@)build.log 2>&1 \
-	  || { tail -40 $(dir $@)build.log; echo "coverage tb_top FAILED (build)"; exit 1; }
 
 $(COV_UNIT_BINS): $(COV_DIR)/unit/%: $(RTL_SV) $(COV_UNIT_SOURCES)
 	@mkdir -p $(dir $@)
@@ -53,13 +44,14 @@ cov-unit-%: $(DEMO_NETLIST) $(VENV)/.stamp
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "pass coverage-unit-$*"; \
 	  else echo "fail coverage-unit-$*"; fi | tee -a $(CURDIR)/$(COV_RUNS)
 
+# A top-level run is taken from make test when its data file is newer than the testbench and its
+# log says it passed. Any other run is made again here.
 cov-top-%: $(COV_TB) $(DEMO_NETLIST) $(VENV)/.stamp
-	@name=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); seed=$${seed:-1}; \
-	  mkdir -p $(COV_DIR)/tb/run/$$name.$$seed; \
-	  cd $(COV_DIR)/tb/run/$$name.$$seed && $(CURDIR)/$(COV_TB) +verilator+rand+reset+2 \
-	  +verilator+seed+$$seed +TEST=$$name +SEED=$$seed $(COV_PLUSARGS) \
-	  +verilator+coverage+file+$(CURDIR)/$(COV_DATA)/top-$*.dat > run.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "pass coverage-top-$*"; \
+	@run=$(BUILD)/tb_111/run/$*; \
+	  if [ ! $$run/coverage.dat -nt $(COV_TB) ] || ! grep -qs '^TEST PASSED' $$run/run.log; then \
+	    $(MAKE) --no-print-directory top-$* > /dev/null 2>&1; fi; \
+	  if [ -s $$run/coverage.dat ] && grep -qs '^TEST PASSED' $$run/run.log; then \
+	    cp $$run/coverage.dat $(COV_DATA)/top-$*.dat && echo "pass coverage-top-$*"; \
 	  else echo "fail coverage-top-$*"; fi | tee -a $(CURDIR)/$(COV_RUNS)
 
 # The testbench build goes first, and the unit tests run beside it

@@ -19,6 +19,12 @@ TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 mode_random.1 mo
   tdr_regs.1 tdr_apply_abort.1 tdr_coherent.1 tdr_resets.1 tdr_resets.2 tdr_overrun.1 \
   tdr_meet.1 tdr_meet.2 tdr_r7.1 tdr_r7.2 tdr_short_scans.1 tdr_hold_reset.1
 
+# The testbench of the default build is also the coverage build, so every run of it leaves a
+# coverage data file. make coverage takes its 21 top-level runs from here and repeats one only when
+# its data file is missing, did not pass or is older than the testbench. This moved the coverage
+# runs out of make coverage, which used to compile the same build options a second time and run
+# those tests again.
+
 # Every other build runs the tests that show what differs in it. The tests that no build option
 # touches (TDR, resets under traffic, busy requests, overhead and the like) run on the default
 # build only. FULL=1 brings back the first seed of every test on every build.
@@ -108,9 +114,12 @@ unit-demo: UNIT_ARGS = +ROOT=$(CURDIR) +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CU
 TB_BUILDS := $(BUILDS) $(PIPE_BUILDS)
 TB_BINARIES := $(foreach build,$(TB_BUILDS),$(BUILD)/tb_$(build)/Vtb_top)
 
+# The default build carries the coverage instrumentation and the test plan's cover points, so
+# that make coverage can take its runs from make test instead of building and running them again.
 $(TB_BINARIES): $(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
 	@mkdir -p $(@D)
 	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	  $(if $(filter 111,$*),$(COV_TB_FLAGS)) \
 	  --top-module tb_top -f dv/tb/files.f $(call build_params,$*) -Mdir $(@D) -o Vtb_top \
 	  > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "tb_top build $* FAILED (build)"; exit 1; }
@@ -119,7 +128,7 @@ $(TB_BINARIES): $(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
 define run_top
 @build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
   seed=$${seed:-1}; run=$(BUILD)/tb_$$build/run/$$name.$$seed; \
-  mkdir -p $$run; \
+  mkdir -p $$run; rm -f $$run/coverage.dat; \
   cd $$run && $(CURDIR)/$(BUILD)/tb_$$build/Vtb_top +verilator+rand+reset+2 \
   +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) \
   +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST) > run.log 2>&1; rc=$$?; \

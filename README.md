@@ -84,11 +84,11 @@ kyupy among them).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on all eight builds of the block, the two pipeline builds and the cells, and the Verible format check; a line per job in `build/results/lint.txt` |
 | `make elab` | Yosys reads every build of the block, the two pipeline builds included, and fails on any latch, combinational loop, undriven or multiply driven net; the cells keep exactly their intended latches; a line per build in `build/results/elab.txt` |
-| `make test` | unit tests, the encoding and transition-fault measurements, the whole top-level suite on the default build and a selection on each other build (listed with its reasons in `dv/tests.mk`), ending with a pass and fail count; `FULL=1` runs the first seed of every test on every build |
+| `make test` | unit tests, the encoding and transition-fault measurements, the whole top-level suite on the default build, whose testbench also collects coverage, and a selection on each other build (listed with its reasons in `dv/tests.mk`), ending with a pass and fail count; `FULL=1` runs the first seed of every test on every build |
 | `make unit-NAME` | one unit test (`dv/unit/NAME`) |
 | `make top-NAME.SEED` | one top-level test on the default build 111 |
 | `make top-BUILD-NAME.SEED` | one top-level test on another build; BUILD is three digits, `HOLD_LATCH_EN` `DECOMP_EN` `MASK_EN` (for example `make top-010-chan_refused.1`), or `111_p14` and `111_p41` for the default build with `SE_PIPE_STAGES` and `HU_PIPE_STAGES` at 1 and 4 or 4 and 1 |
-| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, over the unit tests and 20 top-level tests of the default build (`COV_JOBS` jobs, a line per check and test in `build/results/coverage.txt`) |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, over the unit tests and 21 top-level tests of the default build (`COV_JOBS` jobs, a line per check and test in `build/results/coverage.txt`); a top-level run is taken from `make test` when it passed on the current testbench, and run again otherwise |
 | `make formal` | the SymbiYosys proofs and bounded checks, `FORMAL_JOBS` at a time, a line per task in `build/results/formal.txt`; `make formal-planted` checks that each planted bug of `dv/formal/planted.txt` fails its task |
 | `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy; a line per row in `build/results/mutants.txt` (killed, or survived with its waiver, passes) |
 | `make ci` | every CI target: formal beside the others, which run one after the other on `TEST_JOBS` cores, then `make ci-summary` |
