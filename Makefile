@@ -190,6 +190,7 @@ include dv/formal/equiv/equiv.mk
 include syn/synth.mk
 include syn/pnr.mk
 include dv/coverage.mk
+include psn/psn.mk
 
 # One-line RTL faults of the units whose own tests pass. The script's unit builds take their
 # compile jobs from the pool of the inner make. A row passes when it is killed, or survives with

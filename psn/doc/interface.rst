@@ -1,0 +1,893 @@
+Passau scan network interface specification
+============================================
+
+The Passau scan network carries compressed scan patterns and memory repair data in packets over
+one narrow bus that runs as a ring through the partitions of a memory controller. A host at the
+ring's head admits frames from tester pins, a stream port, an APB frame FIFO or its own repair
+controller, and routes every returned word back to the source that sent it. Scan nodes shift,
+capture and compare the scan chains of their cores, and repair nodes shift the repair chains of
+the memories. Every part runs on one clock, ``i_clk`` (400 MHz).
+
+This document gives everything that can be seen at the ports and registers of the three tops
+(``psn_host_top``, ``psn_scan_node``, ``psn_repair_node``), the bus stage, the test clock cell and
+the reference ring ``psn_ring``. Where it states a cycle, the design must meet that cycle exactly,
+and the reference model predicts it.
+
+Conventions
+-----------
+
+A cycle is one period of ``i_clk``. A signal "in cycle *n*" is its value during that period, and
+a registered output that is set "from cycle *n*" was written at the edge that starts cycle *n*.
+Every reset is synchronous and active low. Each top has its own reset synchronizer
+(``pl_lbist_rst_sync``): the top is in reset from the cycle in which ``i_rst_n`` is low, and
+leaves it in the second cycle after ``i_rst_n`` is first seen high, so a reset that ends with
+``i_rst_n`` high in cycle *r* leaves the logic running from cycle *r* + 2.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Where
+     - Meaning
+   * - ``W``
+     - 16
+     - every part
+     - Bus data width, 16 or 32
+   * - ``N_CH``
+     - 8
+     - scan node
+     - Scan-in and scan-out channels, 1 to 16
+   * - ``REPAIR_EN``
+     - 1
+     - host
+     - The repair controller is built
+   * - ``MAX_RING_LATENCY``
+     - 96
+     - host
+     - Longest ring the host supports, in cycles
+   * - ``NUM_NODES``, ``NUM_STAGES``
+     - 
+     - ring
+     - Shape of the reference ring (see Reference ring)
+
+Fixed sizes: TX and RX FIFOs of 32 words each, a stream return buffer of 128 words, a fuse and
+readback buffer of 256 words of 32 bits, up to 16 repair chains of up to 64 memories each, and
+repair registers of 4 to 32 bits.
+
+The bus
+-------
+
+The bus is ``W`` data bits and two sidebands, ``vld`` and ``sof``. Every part that carries it has
+the input ports ``i_bus_vld``, ``i_bus_sof``, ``i_bus_data`` and the output ports ``o_bus_vld``,
+``o_bus_sof``, ``o_bus_data``. The outputs are registers: a word on the input in cycle *n* is on
+the output in cycle *n* + 1. There is no back pressure, and idle cycles (``vld`` low) may come
+anywhere. ``sof`` and ``data`` are only meaningful with ``vld`` high, and every part drives them
+to 0 when ``vld`` is low. In reset, every bus output is idle, so words that pass a part in reset
+are lost (see Resets).
+
+A node changes only the bits of its own slice of a LOAD payload, the count bits of an ENUM count
+word and the slot of a READ addressed to it. Every other bit, ``vld`` and ``sof`` pass unchanged.
+A bus stage changes nothing.
+
+Frames
+------
+
+A frame starts with a word whose ``sof`` is high and consists of a header and a payload. Header
+and payload bits are numbered from 0 and sent least significant bit first: bit *b* is in word
+*b* / ``W`` of its part, bit position *b* mod ``W``. The header is 32 bits for every type but
+LOAD, whose header is 64 bits. Only the first word of a frame has ``sof`` high.
+
+Header fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``TYPE``
+     - 1 ENUM, 2 WRITE, 3 READ, 4 LOAD, 5 CAPTURE, 6 RESET; every other value is unknown
+   * - 9:4
+     - ``ADDR``
+     - Node address, 63 is broadcast. ENUM ignores it.
+   * - 17:10
+     - ``REG``
+     - WRITE and READ: register index
+   * - 25:10
+     - ``GAP``
+     - CAPTURE and RESET: the gap *G* in cycles
+   * - 10
+     - ``FIRST``
+     - LOAD: first load of a test
+   * - 11
+     - ``LAST``
+     - LOAD: last load of a test
+   * - 12
+     - ``UPDATE``
+     - LOAD: update pulse after the load (repair nodes)
+   * - 13
+     - ``RECIRC``
+     - LOAD: recirculating readback (repair nodes)
+   * - 29:14
+     - ``K``
+     - LOAD: packet count, 1 to 65,535
+   * - 43:32
+     - ``P``
+     - LOAD: packet length in bits, 1 to 4,095
+   * - 31 (63 for LOAD)
+     - ``PARITY``
+     - The XOR of every header bit, this one included, is 0
+
+Bits not named for a type are reserved; they are sent as 0 and ignored. A header is bad when its
+parity is wrong, its type is unknown, or it is a LOAD with ``K`` or ``P`` of 0.
+
+Frame length, in words, follows from the header alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Payload
+     - Words at W = 16
+     - Words at W = 32
+   * - ENUM
+     - one 32-bit count word
+     - 4
+     - 2
+   * - WRITE
+     - one 32-bit data word
+     - 4
+     - 2
+   * - READ
+     - one 32-bit slot
+     - 4
+     - 2
+   * - LOAD
+     - *K* packets of *P* bits, back to back
+     - 4 + ceil(*K* *P* / 16)
+     - 2 + ceil(*K* *P* / 32)
+   * - CAPTURE, RESET
+     - none
+     - 2
+     - 1
+
+The last word of a LOAD payload is padded with zeros above bit *K* *P*. A bad header makes a
+frame of the header alone.
+
+A word with ``sof`` high that comes before the end of the current frame ends that frame
+(truncation) and starts a new one. Every node that sees it sets its ``TRUNC``, whatever the
+frame's type and whether or not the node took part in it. A word with ``sof`` low that comes outside any frame belongs
+to no frame, and every node ignores it.
+
+Frame types
+~~~~~~~~~~~
+
+ENUM
+  Each node takes the count *c* in bits 5:0 of the count word. If *c* is 61 or less, the node
+  takes *c* as its address and writes *c* + 1 into those bits. If *c* is 62 or more, the node
+  takes no address and writes 63. The host reads the node count from the returned word, so 63
+  means more than 62 nodes. The other bits of the count word pass unchanged. The node's address
+  is valid from the cycle after the count word passes it. Before its first ENUM, and after a
+  reset, a node has no address and answers only broadcast frames.
+
+WRITE
+  The node whose address matches (or every node, for broadcast) writes the data word into the
+  register ``REG``. The write takes effect at the end of the cycle in which the last data word is
+  on the node's input, so in the following cycle the register holds the new value. Writes to
+  read-only or unknown registers are ignored.
+
+READ
+  The node whose address matches replaces the slot with the value of register ``REG`` as it was in
+  the cycle in which the first slot word is on its input. Unknown registers read 0. A READ to the
+  broadcast address, or to an address that no node holds, returns the slot as it was sent.
+
+LOAD
+  See Scan node and Repair node. A scan node takes part in broadcast LOADs and in LOADs addressed
+  to it. A repair node takes part only in LOADs addressed to it.
+
+CAPTURE
+  Every scan node that is in test mode and enabled runs its capture procedure. Repair nodes
+  ignore it. A capture procedure must end within *G* cycles, counted from the cycle after the
+  header's last word.
+
+RESET
+  Every node stops its load or capture (see Scan node and Repair node). Configuration and sticky
+  status are kept.
+
+Node registers
+--------------
+
+Every node answers READ and WRITE for these register indices. Each register is 32 bits, and
+unused bits read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Access
+     - Fields
+   * - 0
+     - ``ID``
+     - RO
+     - 7:0 node type (1 scan node, 2 repair node), 15:8 ``N_CH`` (scan node) or 0, 31:16 0x5053
+   * - 1
+     - ``ADDR``
+     - RO
+     - 5:0 address, 8 address valid
+   * - 2
+     - ``CTRL``
+     - RW
+     - 0 ``TEST_MODE``, 1 ``ENABLE``
+   * - 3
+     - ``STATUS``
+     - RW1C
+     - 0 ``HDR_ERR``, 1 ``TRUNC``, 2 ``CFG_ERR``, 3 ``CAP_OVERRUN``, 4 ``CAP_TIMEOUT``,
+       5 ``BUSY_ERR``, 6 ``FAIL``, 7 ``SHIFT_OVERRUN``
+
+Scan node only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Access
+     - Fields
+   * - 4
+     - ``SLICE``
+     - RW
+     - 11:0 ``OFFSET`` *O*, 20:16 ``N_SI``, 28:24 ``N_SO``
+   * - 5
+     - ``MODE``
+     - RW
+     - 1:0 ``RESP`` (0 off, 1 compare, 2 unload, 3 reserved), 4 ``CAP_HS`` (handshake capture),
+       10:8 ``SETTLE`` *S*
+   * - 6
+     - ``FAIL_COUNT``
+     - RW
+     - 15:0 failing packets, saturating at 65,535; any write clears it
+   * - 7
+     - ``FIRST_FAIL``
+     - RO
+     - 15:0 load index, 31:16 packet index of the first failing packet
+   * - 8
+     - ``LOAD_INDEX``
+     - RO
+     - 15:0 index of the last load the node took part in
+
+Repair node only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Access
+     - Fields
+   * - 4
+     - ``RCMD``
+     - WO
+     - 0 capture pulse, 1 update pulse; each written 1 gives one pulse
+
+Every register resets to 0. A status bit is set by its event and cleared by writing 1 to it; if
+both happen in one cycle, the bit stays set. Every WRITE reaches the registers, in or out of test
+mode.
+
+Scan node
+---------
+
+Core ports
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Functional value
+     - Description
+   * - ``o_si``
+     - out
+     - ``N_CH``
+     - 0
+     - Chain scan-ins, registered
+   * - ``i_so``
+     - in
+     - ``N_CH``
+     - 
+     - Chain scan-outs
+   * - ``o_se``
+     - out
+     - 1
+     - 0
+     - Scan enable, registered
+   * - ``o_clk_en``
+     - out
+     - 1
+     - 1
+     - Clock-gate enable of the test clock cell, registered
+   * - ``o_clk_sel_func``
+     - out
+     - 1
+     - 1
+     - Test clock cell select: 1 the core's functional clock, 0 ``i_clk``
+   * - ``o_cap_req``
+     - out
+     - 1
+     - 0
+     - Capture request to the core's clock controller
+   * - ``i_cap_ack``
+     - in
+     - 1
+     - 
+     - Capture acknowledge, synchronized in the node by two flops
+   * - ``o_test_mode``
+     - out
+     - 1
+     - 0
+     - The node is in test mode
+
+In test mode and idle, ``o_se`` is 1, ``o_clk_en`` is 0 and ``o_clk_sel_func`` is 0. A pulse is a
+cycle with ``o_clk_en`` high in test mode. The gated core clock gives the core one rising edge at
+the end of each pulse cycle, so the core's flops take ``o_si`` and ``o_se`` as they are in that
+cycle. The synchronized acknowledge ``ack_s`` in cycle *n* is ``i_cap_ack`` of cycle *n* - 2.
+
+Test mode entry and exit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A WRITE to ``CTRL`` that sets ``TEST_MODE`` and ends in cycle *w* gives ``o_test_mode`` high and
+``o_clk_en`` low from *w* + 1, and ``o_clk_sel_func`` low and ``o_se`` high from *w* + 2. A WRITE
+that clears it gives ``o_test_mode`` low, ``o_se`` low and ``o_clk_en`` low from *w* + 1,
+``o_clk_sel_func`` high from *w* + 2 and ``o_clk_en`` high from *w* + 6. The clock select thus
+changes only while the gate is closed, and the gate opens four cycles after it, which covers
+the switch of the glitch-free mux. A LOAD or CAPTURE whose header ends in cycles *w* + 1 to
+*w* + 6 + *S* is ignored with ``BUSY_ERR``. A node in reset drives the functional values.
+
+LOAD
+~~~~
+
+A scan node takes part in a LOAD when it is in test mode, enabled, idle (no capture running and
+not busy), and the LOAD is broadcast or addressed to it. Let *h* be the cycle in which the last
+header word is on the node's input. The node's slice of each packet is *S_L* = ``N_SI`` + *R*
+bits from bit *O*, where *R* is 2 ``N_SO`` in compare mode, ``N_SO`` in unload mode and 0 with
+responses off. The node refuses the LOAD with ``CFG_ERR`` and ignores it when any of these holds:
+
+* ``N_SI`` is 0 or above ``N_CH``, or ``N_SO`` is above ``N_CH``
+* ``RESP`` is 3
+* *O* + *S_L* is above *P*
+* *P* is below ``W``
+* ``RESP`` is unload and *P* is below 3 ``W`` - 1
+
+Within packet *k* (from 0), payload bit *kP* + *O* + *i* is scan-in bit *i* (channel *i*). In
+compare mode bit *kP* + *O* + ``N_SI`` + *i* is the expected value of channel *i* and bit
+*kP* + *O* + ``N_SI`` + ``N_SO`` + *i* its care bit. In unload mode bit
+*kP* + *O* + ``N_SI`` + *i* is the response bit of channel *i*.
+
+Let *t_k* be the cycle in which the word holding the last scan-in bit of packet *k* is on the
+node's input. Then ``o_si`` holds packet *k*'s scan-in bits from *t_k* + 1, and cycle *t_k* + 1
+is a pulse: one pulse per packet. ``o_se`` stays 1 through the load.
+
+The response of packet *k* is ``i_so`` as it is in cycle *t_k* + 1, the chain ends before pulse
+*k* (for the first packet after a capture, the captured values).
+
+Compare mode
+  The node compares in cycle *t_k* + 3, and the result is readable from *t_k* + 4. A packet
+  fails when a cared bit differs from its expected value. A failing packet sets ``FAIL``,
+  increments ``FAIL_COUNT`` (saturating) and, if ``FAIL`` was clear, writes ``FIRST_FAIL`` with
+  the load index and *k*. A care bit of 0 masks the bit, so an X on that chain is never seen.
+
+Unload mode
+  The node writes into each response bit the value of ``i_so`` in the cycle before the word that
+  carries it is on its input. With *P* of at least 3 ``W`` - 1, that word comes at least three
+  cycles after *t_(k-1)*, so the value is the one before pulse *k*. With a smaller *P* the value
+  of an earlier packet could come out, which is why it is refused (design review, N1).
+
+Load index
+  A LOAD with ``FIRST`` that the node takes part in sets ``LOAD_INDEX`` to 0, and every other one
+  increments it, saturating at 65,535. ``LAST`` has no effect in the node.
+
+Truncation
+  A ``sof`` before the LOAD's last word ends the load and sets ``TRUNC``. A packet whose last
+  scan-in bit came before the cut still gets its pulse, and a packet whose response field came
+  whole before the cut is still compared. Nothing else of the load happens.
+
+Capture procedure
+~~~~~~~~~~~~~~~~~
+
+Let *h* be the cycle in which the CAPTURE header's last word is on the node's input, and *S* the
+settle value. A node in test mode and enabled captures when it is idle. If *G* is below the
+node's own least capture length (2 *S* + 1 for a single pulse, 2 *S* + 5 for a handshake), the
+node sets ``CFG_ERR`` and does not capture.
+
+Single pulse
+  ``o_se`` is 0 from *h* + 1, cycle *h* + 1 + *S* is the capture pulse, ``o_se`` is 1 again from
+  *h* + 2 + *S*, and the procedure ends with cycle *h* + 1 + 2 *S*.
+
+Handshake (``CAP_HS``)
+  ``o_se`` is 0 from *h* + 1 and ``o_clk_sel_func`` is 1 from *h* + 1 + *S*. The request phase
+  starts in cycle *c* = *h* + 5 + *S*: from the first cycle *q* of *c* or later that follows a
+  cycle with ``ack_s`` low, ``o_cap_req`` and ``o_clk_en`` are 1. Let *a* be the first cycle after
+  *q* with ``ack_s`` high. ``o_cap_req`` and ``o_clk_en`` are 0 from *a* + 1. Let *b* be the first
+  cycle after *a* with ``ack_s`` low. ``o_clk_sel_func`` is 0 from *b* + 1, ``o_se`` is 1 from
+  *b* + 5, and the procedure ends with cycle *b* + 4 + *S*. The core's clock controller gives the
+  capture pulses on its own clock between the request and its acknowledge, raises the
+  acknowledge only while it sees the request high, and drops it once it sees the request low.
+
+Timeout
+  If no *a* has come by cycle *T* = *h* + *G* - *S*, the node sets ``CAP_TIMEOUT`` and
+  ``o_cap_req`` and ``o_clk_en`` are 0 from *T* + 1. The node is busy from then on. It waits for
+  the first cycle *b* of *T* + 1 or later that ends four consecutive cycles with ``ack_s`` low,
+  then ``o_clk_sel_func`` is 0 from *b* + 1, ``o_se`` is 1 from *b* + 5, and the node is idle
+  again from *b* + 5 + *S*. The core's controller may still pulse until it drops its
+  acknowledge, and that is why scan enable stays at its capture value until then.
+
+A ``sof`` that reaches the node while a capture procedure runs sets ``CAP_OVERRUN``. A LOAD or
+CAPTURE that starts then is ignored; other frames are served, and a RESET stops the capture.
+
+RESET
+~~~~~
+
+Let *r* be the cycle in which the RESET header's last word is on the node's input. A load in
+progress was already cut by the RESET's ``sof`` (so ``TRUNC`` is set). A single-pulse capture
+whose pulse has not come gets none. ``o_se`` is 1 from *r* + 1 (if it was 0), and the node is
+idle from *r* + 1 + *S*. A handshake capture drops ``o_cap_req`` and ``o_clk_en`` from *r* + 1
+and then waits, busy, exactly as after a timeout (with *r* in place of *T*). A RESET to an idle
+node changes nothing. A LOAD or CAPTURE that starts while the node is busy is ignored with
+``BUSY_ERR``.
+
+Repair node
+-----------
+
+Core ports: ``o_rep_shift``, ``o_rep_si``, ``i_rep_so``, ``o_rep_update``, ``o_rep_capture`` and
+``o_test_mode``; each output is 0 when the node is not in test mode. The repair chain shifts at
+the end of every cycle with ``o_rep_shift`` high, taking ``o_rep_si`` into its first cell;
+``i_rep_so`` is its last cell. An update pulse copies the chain into the memories' repair latches
+and a capture pulse loads the repair analysis results into the chain.
+
+Chain order
+  Memory 0 is next to the scan-in. Memory *m* holds chain cells *s_m* to *s_m* + *len_m* - 1, and
+  bit *j* of its repair register is cell *s_m* + *j*. A chain of *L* cells is loaded by a LOAD
+  with *K* = 1 and *P* = *L*, whose payload bit *j* ends in cell *L* - 1 - *j*. Payload bit 0 is
+  therefore the last bit of the last memory.
+
+Load
+  The node takes part in a LOAD addressed to it while in test mode and enabled. Payload word *n*
+  on the node's input in cycle *t_n* is shifted in during cycles *t_n* + 1 to *t_n* + *m_n*, one
+  bit per cycle from bit 0, where *m_n* is the number of payload bits in the word. A payload word
+  that comes before *t_(n-1)* + ``W`` sets ``SHIFT_OVERRUN`` and is not shifted. With
+  ``UPDATE``, the cycle after the last shift is an update pulse, unless the load had an overrun
+  or was truncated.
+
+Recirculating load (``RECIRC``)
+  The node shifts for *K* *P* cycles from *h* + 1, with ``o_rep_si`` equal to ``i_rep_so`` in the
+  same cycle, so the chain ends as it began. Bit *i* of payload word *n* is overwritten with
+  ``i_rep_so`` of cycle *h* + 1 + *n* ``W`` + *i*, the value shifted out by that shift. Payload
+  word *n* must reach the node in cycle *h* + 1 + (*n* + 1) ``W`` or later; an earlier one sets
+  ``SHIFT_OVERRUN`` and passes unchanged.
+
+Commands
+  A WRITE to ``RCMD`` that ends in cycle *w* gives a capture or update pulse in cycle *w* + 1.
+
+A RESET stops shifting from *r* + 1 and gives no update. Truncation sets ``TRUNC``, stops
+shifting after the bits already received, and gives no update.
+
+Test clock cell
+---------------
+
+``psn_test_clock_cell`` sits at each scanned core's clock root. Ports: ``i_clk``, ``i_func_clk``
+(the core's functional clock as its own clock controller gates it), ``i_rst_n``,
+``i_sel_func``, ``i_clk_en`` and ``o_core_clk``. A glitch-free mux selects ``i_func_clk`` when
+``i_sel_func`` is 1 and ``i_clk`` otherwise. Each side of the mux enables its clock through two
+flops on that clock's falling edge, and a side is enabled only after the other side's enable
+has dropped, so the output never carries a pulse shorter than the shorter of the two clocks'
+high phases. The mux output passes through the clock gate (``pl_lbist_clk_gate``) with
+``i_clk_en``. In reset, the mux selects ``i_func_clk``. The cell asserts that every high and low
+phase of ``o_core_clk`` lasts at least as long as the shorter high phase of its two clocks.
+
+Bus stage
+---------
+
+``psn_bus_stage`` is one register of the bus, with its own reset. It changes nothing.
+
+Host
+----
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Clock and reset
+   * - ``i_tp_vld``, ``i_tp_sof``, ``i_tp_data``
+     - in
+     - 1, 1, ``W``
+     - Tester pins in
+   * - ``o_tp_vld``, ``o_tp_sof``, ``o_tp_data``
+     - out
+     - 1, 1, ``W``
+     - Tester pins out (returns of pin frames)
+   * - ``o_ring_vld``, ``o_ring_sof``, ``o_ring_data``
+     - out
+     - 1, 1, ``W``
+     - Bus to the first node
+   * - ``i_ring_vld``, ``i_ring_sof``, ``i_ring_data``
+     - in
+     - 1, 1, ``W``
+     - Bus back from the last node
+   * - ``i_st_tvalid``, ``o_st_tready``, ``i_st_tdata``, ``i_st_tuser``
+     - 
+     - 1, 1, ``W``, 1
+     - Stream in; ``tuser`` is ``sof``
+   * - ``o_sr_tvalid``, ``i_sr_tready``, ``o_sr_tdata``, ``o_sr_tuser``
+     - 
+     - 1, 1, ``W``, 1
+     - Stream return; ``tuser`` is ``sof``
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr`` (12), ``i_pwdata`` (32),
+       ``i_pstrb`` (4), ``i_pprot`` (3), ``o_pready``, ``o_prdata`` (32), ``o_pslverr``
+     - 
+     - 
+     - APB4
+   * - ``o_fuse_req``, ``o_fuse_addr``, ``i_fuse_ack``, ``i_fuse_data``
+     - 
+     - 1, 8, 1, 32
+     - Fuse array read port
+   * - ``i_repair_auto``
+     - in
+     - 1
+     - Strap: repair from the fuses after reset
+   * - ``o_repair_fail``
+     - out
+     - 1
+     - The last repair, readback or soft repair failed
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, high while any enabled cause is pending
+
+Admission
+~~~~~~~~~
+
+The host admits at most one word per cycle into the ring. A word is admitted in cycle *n* when it
+is on ``o_ring`` in cycle *n*. Every admitted word carries a tag of its source in a route FIFO,
+and every valid word returned on ``i_ring`` pops the oldest tag and goes to that source's return:
+the output pins, the stream return buffer, the RX FIFO or the repair controller.
+
+Sources, in the order of ``CTRL.SRC``: 0 tester pins, 1 stream, 2 APB TX FIFO. The repair
+controller is source 3 and takes the ring when it runs. The active source changes only at a frame
+end: in a cycle in which the active source has no open frame, a pending change takes effect, and
+the new source can be admitted from the next cycle. A source that pauses in mid-frame keeps the
+ring, and its pause is idle cycles.
+
+Tester pins
+  A valid word on ``i_tp`` in cycle *c* is registered at the edge and admitted in *c* + 2 if the
+  pins are the active source. Otherwise it is dropped and ``PIN_IGNORED`` is set. A pin return on
+  ``i_ring`` in cycle *d* is on ``o_tp`` in *d* + 1. The host has no buffer on this path, so the
+  tester must leave the gaps itself.
+
+Stream
+  A word taken in cycle *c* (``i_st_tvalid`` and ``o_st_tready`` high) is admitted in *c* + 1.
+  ``o_st_tready`` is a register. It is high in cycle *c* exactly when the stream is the active
+  source, the host is not flushing, no gap is running in *c* + 1, and the words in flight for the
+  stream plus the words in the stream return buffer are below 128, counting a word taken in
+  *c* - 1 as in flight.
+
+APB TX FIFO
+  The TX FIFO's head word is taken in cycle *c* when the conditions of ``o_st_tready`` hold for
+  the APB source, with the RX FIFO (32 words) in place of the stream return buffer, and is
+  admitted in *c* + 1. When only the RX credit holds the head word back, ``STATUS.RX_HELD`` is 1.
+
+Repair controller
+  The controller offers a word in cycle *c*, and it is admitted in *c* + 1 when the controller
+  has the ring. Its returns are taken at full rate.
+
+Gaps
+  When the last header word of a CAPTURE or RESET with gap *G* is admitted in cycle *n*, nothing
+  is admitted in cycles *n* + 1 to *n* + *G* from any internal source. From the pins, a word that
+  would be admitted in those cycles is still admitted and sets ``GAP_ERR``.
+
+Frame decode
+  The host decodes every admitted header, so it knows where each frame ends without waiting for
+  the next ``sof``. For a LOAD it takes ceil(*K* *P* / ``W``) from a short pipelined multiply and
+  never stalls for it. A bad header sets ``HDR_ERR`` and makes a frame of the header alone. A
+  ``sof`` inside an open frame sets ``TRUNC`` and starts a new frame, and a word without ``sof``
+  outside a frame sets ``FRAMING_ERR``; both are admitted.
+
+Flow control
+  Words in flight are counted per return: one more on admission, one less on its return. A
+  stream or TX word is admitted only while its return's in-flight count plus its occupancy is
+  below its depth, so no return is ever dropped, and a long frame is admitted word by word.
+
+Flush
+  After a host reset, and after a ``CTRL.FLUSH`` command, the host admits nothing, discards every
+  returned word and clears its route FIFO and in-flight counts until it has seen
+  ``MAX_RING_LATENCY`` consecutive cycles without a valid word on ``i_ring``. ``STATUS.FLUSHING``
+  is 1 meanwhile. A flush is needed after a node or stage alone was reset with words in the ring.
+
+ENUM result
+  When the first word of an ENUM is admitted in cycle *n* and returns on ``i_ring`` in cycle *d*,
+  the ring latency is *d* - *n*. When the returned count word arrives, ``ENUM`` takes the node
+  count and the latency, ``ENUM_DONE`` is raised, ``NODE_OVERFLOW`` is set if the count is 63 and
+  ``LATENCY_ERR`` if the latency is above ``MAX_RING_LATENCY``.
+
+Registers
+~~~~~~~~~
+
+APB accesses complete in their first access cycle (``o_pready`` high), except reads of the
+readback window, which take one wait cycle. ``o_pready`` is low while the host is in reset.
+``o_pslverr`` is set for an address that is not listed, a write to a read-only register, a write
+to the TX FIFO when it is full, a read of the RX FIFO when it is empty, and a write with
+``i_pstrb`` other than all ones (which writes nothing).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 7:0 ``W``, 8 ``REPAIR_EN``, 23:16 ``MAX_RING_LATENCY``, 31:24 0x50
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 1:0 ``SRC`` (3 is treated as 0), 8 ``FLUSH`` (write 1 to start a flush, reads 0)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 1:0 active source (3 repair controller), 2 change pending, 3 ``FLUSHING``, 4 frame open,
+       5 gap running, 6 ``RX_HELD``, 7 repair running
+   * - 0x00C
+     - ``ERR``
+     - RW1C
+     - 0 ``GAP_ERR``, 1 ``NODE_OVERFLOW``, 2 ``LATENCY_ERR``, 3 ``HDR_ERR``, 4 ``TRUNC``,
+       5 ``FRAMING_ERR``, 6 ``PIN_IGNORED``, 7 ``TX_OVERFLOW``
+   * - 0x010
+     - ``ENUM``
+     - RO
+     - 5:0 node count, 15:8 ring latency (saturating at 255), 16 valid
+   * - 0x014
+     - ``TX_DATA``
+     - WO
+     - Pushes data bits ``W``-1:0 with ``sof`` 0
+   * - 0x018
+     - ``TX_DATA_SOF``
+     - WO
+     - Pushes data bits ``W``-1:0 with ``sof`` 1
+   * - 0x01C
+     - ``RX_DATA``
+     - RO
+     - Pops the RX FIFO and returns its data word
+   * - 0x020
+     - ``FIFO_STATUS``
+     - RO
+     - 7:0 RX level, 8 ``sof`` of the RX head word, 23:16 TX level
+   * - 0x024
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0 ``ENUM_DONE``, 1 error (any ``ERR`` bit set), 2 ``REPAIR_DONE``, 3 ``REPAIR_ERR``
+   * - 0x028
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``
+   * - 0x030
+     - ``REPAIR_CMD``
+     - WO
+     - 0 repair from the fuses, 1 readback, 2 soft repair from the buffer
+   * - 0x034
+     - ``REPAIR_STATUS``
+     - RO
+     - 1:0 state (0 idle, 1 running, 2 done, 3 failed), 15:8 error code, 31:16 records applied
+   * - 0x038
+     - ``FUSE_TIMEOUT``
+     - RW
+     - 15:0 cycles, reset value 1,000
+   * - 0x03C
+     - ``RB_COUNT``
+     - RO
+     - Records in the buffer
+   * - 0x040
+     - ``RB_CRC``
+     - RO
+     - CRC-32 of the buffer image
+   * - 0x400 to 0x7FC
+     - ``RB_WINDOW``
+     - RO
+     - Word *i* of the fuse and readback buffer at 0x400 + 4 *i*
+
+An ``ERR`` bit set in the same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is set in the
+cycle after any ``ERR`` bit is set.
+
+Repair controller
+-----------------
+
+Built with ``REPAIR_EN``. Without it, a write of ``REPAIR_CMD`` sets ``REPAIR_STATUS`` to failed
+with error code 11 and raises ``REPAIR_ERR``, and ``i_repair_auto`` is ignored.
+
+Repair map
+~~~~~~~~~~
+
+A constant table (``psn_repair_map_pkg``), generated by a committed script from a map file, lists
+the repair chains in order. For each chain it gives the enumeration index of its repair node and
+the lengths of its memories' repair registers in chain order. The reference ring's map has two
+chains: chain 0 on node 4 with registers of 8, 12, 4, 32 and 16 bits (72 cells), and chain 1 on
+node 5 with registers of 24, 6 and 10 bits (40 cells).
+
+Image format
+~~~~~~~~~~~~
+
+The fuse image and the readback buffer have one format of 32-bit words: word 0 is the magic
+0x52505246, word 1 the record count *N*, words 2 to 2 *N* + 1 the records, two words each, and
+word 2 *N* + 2 the CRC-32 of words 0 to 2 *N* + 1. The CRC is the IEEE 802.3 CRC-32 (reflected,
+initial value and final XOR 0xFFFFFFFF) over the bytes of each word, least significant byte
+first. A record's first word holds the chain in bits 3:0 and the memory in bits 9:4, with bits
+31:10 zero; its second word is the repair register's value. An image holds at most 126 records.
+
+Checks and error codes
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Error
+   * - 1
+     - Magic word wrong
+   * - 2
+     - Record count above 126
+   * - 3
+     - CRC wrong
+   * - 4
+     - Records out of order (not ascending by chain, then memory)
+   * - 5
+     - Duplicate record (same chain and memory as the one before)
+   * - 6
+     - Record out of range (chain not in the map, memory not on its chain, nonzero bits 31:10,
+       or a value wider than the register)
+   * - 7
+     - Fuse word not acknowledged within ``FUSE_TIMEOUT`` cycles
+   * - 8
+     - A mapped node is missing (its index is at or above the node count, or its READ returned
+       unchanged)
+   * - 9
+     - A mapped node is not a repair node
+   * - 10
+     - Readback buffer overflow (more than 126 nonzero registers)
+   * - 11
+     - Repair controller not built
+   * - 12
+     - Command while the controller runs, or with the host flushing
+
+The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
+record in order (range, duplicate, order), then the node checks. On any failure no chain is
+loaded, so the repair latches keep their reset value.
+
+Repair from the fuses
+~~~~~~~~~~~~~~~~~~~~~
+
+It starts on ``REPAIR_CMD`` bit 0, or after reset when ``i_repair_auto`` is high in the cycle in
+which the host's first flush ends. The controller reads fuse words 0, 1, 2 and on into the buffer.
+For each word it raises ``o_fuse_req`` with ``o_fuse_addr``; in the first cycle with
+``i_fuse_ack`` high it takes ``i_fuse_data`` and drops the request in the next cycle, and it
+raises the next request in the cycle after ``i_fuse_ack`` is seen low. If ``i_fuse_ack`` does not
+rise within ``FUSE_TIMEOUT`` cycles of the request, the run fails with code 7. The controller
+stops reading after word 1 when the count is out of range and after word 0 when the magic is
+wrong. Then it checks the image and loads the chains.
+
+Loading the chains
+~~~~~~~~~~~~~~~~~~
+
+The controller takes the ring at the next frame end and sends, back to back, one step after
+another:
+
+1. ENUM, and waits for its count word to return.
+2. For each mapped chain, a READ of its node's ``ID``, sent with a slot of 0, and waits for the
+   slot to return. Then the node checks run.
+3. For each mapped chain: a WRITE of ``CTRL`` = 3 to its node, a LOAD addressed to the node with
+   *K* = 1, *P* = the chain's length and ``UPDATE``, and a WRITE of ``CTRL`` = 0.
+
+The ring changes to the controller in some cycle *g* (see Admission), and the ENUM's first word is
+admitted in *g* + 1. The words of a frame are admitted one per cycle, and the next frame's first
+word in the cycle after the previous frame's last word. A step that waits for a return goes on
+three cycles after the cycle in which the awaited frame's last word is on ``i_ring``: its next
+word is admitted then.
+The LOAD payload is paced: with the header's last word admitted in cycle *H*, payload word *n* is
+admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD follows its last word. The image of a chain sets each memory with a record
+to the record's value and every other memory to 0. When the last step ends, the state is done,
+``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised, and the ring goes back to ``CTRL.SRC``.
+
+Readback and soft repair
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Readback (``REPAIR_CMD`` bit 1) takes the ring, sends ENUM and the identity READs with their
+checks as above, then for each chain a WRITE of ``CTRL`` = 3, a WRITE of ``RCMD`` = 1 (capture),
+a recirculating LOAD of the chain paced as above, and a WRITE of ``CTRL`` = 0. It compresses the
+returned chain images into records of the nonzero registers, in chain and memory order, and
+writes the buffer: magic, count, records and CRC. ``RB_COUNT`` and ``RB_CRC`` follow. More than
+126 records fail the run with code 10, and the buffer is then left as it was.
+
+Soft repair (``REPAIR_CMD`` bit 2) runs the image checks on the buffer as it is and, if they pass,
+loads the chains from it as in a repair from the fuses.
+
+Failure
+  ``REPAIR_STATUS`` shows failed with the error code, ``o_repair_fail`` is 1 and ``REPAIR_ERR``
+  is raised. ``o_repair_fail`` clears when a later run succeeds.
+
+Resets
+------
+
+Each top, and each bus stage, has its own reset. In reset, a part's bus output is idle, and its
+core outputs take their functional values.
+
+* A node or stage reset alone loses the words that pass it. The host's in-flight counts then never
+  come back down, so software runs a flush after such a reset. The node's registers and address
+  are back at their reset values, so the ring needs a new ENUM.
+* A host reset alone stops admission, drops its FIFOs and buffers and flushes. Words of the old
+  frames that come back are discarded.
+* ``o_pready`` is low, ``o_st_tready`` is low and ``o_fuse_req`` is low while the host is in reset
+  or flushing (``o_pready`` only in reset). The first APB access after a reset can come in the
+  first cycle after reset ends.
+* A reset during a repair load leaves that chain part-loaded without an update, so the repair
+  latches keep the value of the last completed update (their reset value after a chip reset).
+
+Reference ring
+--------------
+
+``psn_ring`` contains the host, four scan nodes with ``N_CH`` of 8, 8, 1 and 16 (enumeration
+indices 0 to 3), two repair nodes (indices 4 and 5) and a bus stage after every node, so its ring
+latency is 12. Its parameters are ``W``, ``REPAIR_EN``, ``MAX_RING_LATENCY``, ``EXTRA_STAGES``
+(more bus stages before the return, default 0) and ``EXTRA_NODES`` (more scan nodes with
+``N_CH`` 1 after the repair nodes, each with a stage, default 0). The extra nodes' core inputs are
+tied to 0 inside the ring. Together they make long rings and rings of more than 62 nodes.
+
+Its ports are the host's ports, every one under the same name, and the core ports of the six
+nodes as arrays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_si``, ``i_so``
+     - out, in
+     - [4][16]
+     - Scan node *j*'s ``o_si`` and ``i_so``; bits at and above its ``N_CH`` are 0 or ignored
+   * - ``o_se``, ``o_clk_en``, ``o_clk_sel_func``, ``o_cap_req``, ``o_test_mode``
+     - out
+     - [4]
+     - Scan node *j*'s outputs
+   * - ``i_cap_ack``
+     - in
+     - [4]
+     - Scan node *j*'s acknowledge
+   * - ``o_rep_shift``, ``o_rep_si``, ``o_rep_update``, ``o_rep_capture``, ``o_rep_test_mode``
+     - out
+     - [2]
+     - Repair node *r*'s outputs (enumeration index 4 + *r*)
+   * - ``i_rep_so``
+     - in
+     - [2]
+     - Repair node *r*'s chain scan-out
+   * - ``i_node_rst_n``
+     - in
+     - [6]
+     - Reset of each node and of the stage after it. A node is in reset while ``i_rst_n`` or its
+       own ``i_node_rst_n`` is low, and the host while ``i_rst_n`` is low.

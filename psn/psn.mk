@@ -1,0 +1,184 @@
+# Passau scan network: lint, elaboration, tests and formal, included by the top Makefile
+#
+# make psn-lint       Verilator -Wall and slang on every build and top, and the format check
+# make psn-elab       Yosys reads every build of the reference ring and checks latches, loops, drivers
+# make psn-test       unit tests and the ring tests of every build, with a closing pass/fail count
+# make psn-formal     SymbiYosys tasks of psn/dv/formal/tasks.list
+# make psn-unit-NAME  one unit test (psn/dv/unit/NAME)
+# make psn-top-BUILD-NAME.SEED   one ring test on build BUILD (for example w16r1)
+
+PSN_DIR := psn
+PSN_BUILD := $(BUILD)/psn
+PSN_F := $(PSN_DIR)/rtl/psn.f
+PSN_RTL_SV := $(shell find $(PSN_DIR)/rtl -name '*.sv' 2>/dev/null | sort)
+
+# Builds as w<W>r<REPAIR_EN>
+PSN_BUILDS := w16r1 w16r0 w32r1 w32r0
+psn_width = $(patsubst w%,%,$(firstword $(subst r, ,$(1))))
+psn_repair = $(lastword $(subst r, ,$(1)))
+psn_params = -GW=$(call psn_width,$(1)) -GREPAIR_EN=$(call psn_repair,$(1))
+
+# Tops linted alone besides the ring, with their parameters
+PSN_LINT_TOPS := psn_scan_node:N_CH=1 psn_scan_node:N_CH=8 psn_scan_node:N_CH=16 \
+  psn_repair_node: psn_bus_stage: psn_test_clock_cell: psn_host_top:REPAIR_EN=0
+PSN_LINT_CHECKS := $(addprefix psn-lint-ring-,$(PSN_BUILDS)) \
+  $(foreach top,$(PSN_LINT_TOPS),psn-lint-top-$(subst :,-,$(subst =,_,$(top)))) psn-lint-format
+
+psn-lint:
+	@mkdir -p $(RESULTS_DIR); rm -f $(RESULTS_DIR)/psn-lint.txt; touch $(RESULTS_DIR)/psn-lint.txt
+	@$(MAKE) $(PARALLEL) -k $(addprefix record-psn-lint-,$(PSN_LINT_CHECKS)) || true
+	$(call summarize,$(RESULTS_DIR)/psn-lint.txt,$(PSN_LINT_CHECKS),psn-lint)
+
+record-psn-lint-%:
+	$(call record_in,psn-lint-$*,$(RESULTS_DIR)/psn-lint.txt)
+
+psn-lint-ring-%:
+	@params="$(call psn_params,$*)"; echo "lint verilator psn_ring $* $$params" && \
+	  $(VERILATOR) --lint-only -Wall -f $(PSN_F) --top-module psn_ring $$params && \
+	  echo "lint slang psn_ring $*" && \
+	  $(SLANG) -q -f $(PSN_F) --top psn_ring $$(echo $$params | sed 's/-G/-G /g') && \
+	  echo "lint psn_ring $* clean"
+
+# psn-lint-top-<module>-<PARAM>_<value>, or psn-lint-top-<module>- without a parameter
+psn-lint-top-%:
+	@top=$(firstword $(subst -, ,$*)); param=$(subst _,=,$(word 2,$(subst -, ,$*))); \
+	  params=$${param:+-G$$param}; echo "lint $$top $$params" && \
+	  $(VERILATOR) --lint-only -Wall -f $(PSN_F) --top-module $$top $$params && \
+	  $(SLANG) -q -f $(PSN_F) --top $$top $$(echo $$params | sed 's/-G/-G /g') && \
+	  echo "lint $$top $$params clean"
+
+psn-lint-format:
+	@echo "psn format check" && $(VERIBLE_FORMAT) --verify --inplace $(PSN_RTL_SV) && echo "format clean"
+
+# Elaboration, one job per build
+PSN_ELAB_CHECKS := $(addprefix psn-elab-,$(PSN_BUILDS))
+
+psn-elab:
+	@mkdir -p $(PSN_BUILD)/elab $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/psn-elab.txt; touch $(RESULTS_DIR)/psn-elab.txt
+	@$(MAKE) $(PARALLEL) -k $(addprefix record-psn-elab-,$(PSN_BUILDS)) || true
+	$(call summarize,$(RESULTS_DIR)/psn-elab.txt,$(PSN_ELAB_CHECKS),psn-elab)
+
+record-psn-elab-%:
+	$(call record_in,psn-elab-$*,$(RESULTS_DIR)/psn-elab.txt)
+
+psn-elab-%:
+	@mkdir -p $(PSN_BUILD)/elab; echo "psn elab build $*"; \
+	  PSN_W=$(call psn_width,$*) PSN_REPAIR_EN=$(call psn_repair,$*) \
+	    $(YOSYS) -q -l $(PSN_BUILD)/elab/ring_$*.log -c $(PSN_DIR)/scripts/elab.tcl \
+	    && echo "psn elab build $* clean"
+
+# Unit tests: psn/dv/unit/<name>/tb_<name>.sv with its file list
+PSN_UNIT_TESTS := $(notdir $(wildcard $(PSN_DIR)/dv/unit/*))
+
+psn-unit-%:
+	@mkdir -p $(PSN_BUILD)/unit/$*
+	+@$(VERILATOR) $(UNIT_FLAGS) --top-module tb_$* -f $(PSN_DIR)/dv/unit/$*/files.f \
+	  -Mdir $(PSN_BUILD)/unit/$* -o Vtb_$* > $(PSN_BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(PSN_BUILD)/unit/$*/build.log; echo "psn unit $* FAILED (build)"; exit 1; }
+	@cd $(PSN_BUILD)/unit/$* && ./Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) \
+	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "psn unit $* passed"; \
+	  else echo "psn unit $* FAILED (exit $$rc)"; exit 1; fi
+
+# Ring testbench of one build, in $(PSN_BUILD)/tb_<build>; the test lists are in
+# psn/dv/tb/tests.mk
+PSN_TB_SOURCES = $(PSN_RTL_SV) $(wildcard $(PSN_DIR)/dv/tb/*.sv $(PSN_DIR)/dv/tb/*.svh \
+  $(PSN_DIR)/dv/tb/files.f $(PSN_DIR)/dv/model/*.sv $(PSN_DIR)/dv/model/*.svh)
+
+$(PSN_BUILD)/tb_%/Vpsn_tb_top: $(PSN_TB_SOURCES)
+	@mkdir -p $(@D)
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	  --top-module psn_tb_top -f $(PSN_DIR)/dv/tb/files.f $(call psn_params,$*) -Mdir $(@D) \
+	  -o Vpsn_tb_top > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "psn tb build $* FAILED (build)"; exit 1; }
+
+define psn_run_top
+@build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
+  seed=$${seed:-1}; run=$(PSN_BUILD)/tb_$$build/run/$$name.$$seed; mkdir -p $$run; \
+  cd $$run && $(CURDIR)/$(PSN_BUILD)/tb_$$build/Vpsn_tb_top +verilator+rand+reset+2 \
+  +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) > run.log 2>&1; rc=$$?; \
+  tail -3 run.log; \
+  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then \
+    echo "psn top $$name seed $$seed build $$build passed"; \
+  else echo "psn top $$name seed $$seed build $$build FAILED (exit $$rc)"; exit 1; fi
+endef
+
+define psn_top_rules
+psn-top-$(1)-%: $(PSN_BUILD)/tb_$(1)/Vpsn_tb_top
+	$$(call psn_run_top,$(1),$$*)
+endef
+$(foreach build,$(PSN_BUILDS),$(eval $(call psn_top_rules,$(build))))
+
+# Repair testbench of one build, in $(PSN_BUILD)/rtb_<build>
+PSN_RTB_SOURCES = $(PSN_RTL_SV) $(wildcard $(PSN_DIR)/dv/rtb/*.sv $(PSN_DIR)/dv/rtb/*.svh \
+  $(PSN_DIR)/dv/rtb/files.f)
+
+$(PSN_BUILD)/rtb_%/Vpsn_rtb_top: $(PSN_RTB_SOURCES)
+	@mkdir -p $(@D)
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	  --top-module psn_rtb_top -f $(PSN_DIR)/dv/rtb/files.f $(call psn_params,$*) -Mdir $(@D) \
+	  -o Vpsn_rtb_top > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "psn rtb build $* FAILED (build)"; exit 1; }
+
+define psn_run_rtop
+@build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
+  seed=$${seed:-1}; run=$(PSN_BUILD)/rtb_$$build/run/$$name.$$seed; mkdir -p $$run; \
+  cd $$run && $(CURDIR)/$(PSN_BUILD)/rtb_$$build/Vpsn_rtb_top +verilator+rand+reset+2 \
+  +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) > run.log 2>&1; rc=$$?; \
+  tail -3 run.log; \
+  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then \
+    echo "psn rtop $$name seed $$seed build $$build passed"; \
+  else echo "psn rtop $$name seed $$seed build $$build FAILED (exit $$rc)"; exit 1; fi
+endef
+
+define psn_rtop_rules
+psn-rtop-$(1)-%: $(PSN_BUILD)/rtb_$(1)/Vpsn_rtb_top
+	$$(call psn_run_rtop,$(1),$$*)
+endef
+$(foreach build,$(PSN_BUILDS),$(eval $(call psn_rtop_rules,$(build))))
+
+# Test lists: PSN_TOP_TESTS_<build> and PSN_RTOP_TESTS_<build>, as name.seed
+-include $(PSN_DIR)/dv/tb/tests.mk
+-include $(PSN_DIR)/dv/rtb/tests.mk
+
+PSN_TEST_CHECKS = $(addprefix psn-unit-,$(PSN_UNIT_TESTS)) \
+  $(foreach build,$(PSN_BUILDS),$(addprefix psn-top-$(build)-,$(PSN_TOP_TESTS_$(build))) \
+  $(addprefix psn-rtop-$(build)-,$(PSN_RTOP_TESTS_$(build))))
+
+# The testbench builds come first, so that the test jobs do not race to build them
+psn-test:
+	@mkdir -p $(RESULTS_DIR); rm -f $(RESULTS_DIR)/psn-test.txt; touch $(RESULTS_DIR)/psn-test.txt
+	@$(MAKE) $(PARALLEL) -k $(foreach build,$(PSN_BUILDS),\
+	  $(if $(PSN_TOP_TESTS_$(build)),$(PSN_BUILD)/tb_$(build)/Vpsn_tb_top) \
+	  $(if $(PSN_RTOP_TESTS_$(build)),$(PSN_BUILD)/rtb_$(build)/Vpsn_rtb_top)) || true
+	@$(MAKE) $(PARALLEL) -k $(addprefix record-,$(PSN_TEST_CHECKS)) || true
+	$(call summarize,$(RESULTS_DIR)/psn-test.txt,$(PSN_TEST_CHECKS),psn-test)
+
+record-psn-unit-%:
+	$(call record_in,psn-unit-$*,$(RESULTS_DIR)/psn-test.txt)
+
+record-psn-top-%:
+	$(call record_in,psn-top-$*,$(RESULTS_DIR)/psn-test.txt)
+
+record-psn-rtop-%:
+	$(call record_in,psn-rtop-$*,$(RESULTS_DIR)/psn-test.txt)
+
+# Formal tasks as sby-file:task, one per line of psn/dv/formal/tasks.list
+PSN_FORMAL_TASKS := $(shell cat $(PSN_DIR)/dv/formal/tasks.list 2>/dev/null)
+PSN_FORMAL_CHECKS := $(foreach run,$(PSN_FORMAL_TASKS),psn-formal-$(subst :,-,$(run)))
+PSN_FORMAL_BUILD := $(PSN_BUILD)/formal
+
+psn-formal:
+	@mkdir -p $(PSN_FORMAL_BUILD) $(RESULTS_DIR); rm -f $(RESULTS_DIR)/psn-formal.txt
+	@touch $(RESULTS_DIR)/psn-formal.txt
+	@for run in $(PSN_FORMAL_TASKS); do echo $$run; done \
+	  | xargs -P $(FORMAL_JOBS) -I{} sh -c 'run={}; file=$${run%%:*}; task=$${run#*:}; \
+	    dv/formal/run_formal.sh $(PSN_DIR)/dv/formal/$$file.sby $$task \
+	    $(PSN_FORMAL_BUILD)/$$file/$$task > $(PSN_FORMAL_BUILD)/$$file.$$task.result 2>&1; rc=$$?; \
+	    cat $(PSN_FORMAL_BUILD)/$$file.$$task.result; \
+	    if [ $$rc -eq 0 ]; then echo "pass psn-formal-$$file-$$task" >> $(RESULTS_DIR)/psn-formal.txt; \
+	    else echo "fail psn-formal-$$file-$$task" >> $(RESULTS_DIR)/psn-formal.txt; fi' || true
+	$(call summarize,$(RESULTS_DIR)/psn-formal.txt,$(or $(PSN_FORMAL_CHECKS),psn-formal-tasks),psn-formal,$(PSN_FORMAL_BUILD))
+
+.PHONY: psn-lint psn-lint-format psn-elab psn-test psn-formal
