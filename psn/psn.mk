@@ -182,3 +182,5 @@ psn-formal:
 	$(call summarize,$(RESULTS_DIR)/psn-formal.txt,$(or $(PSN_FORMAL_CHECKS),psn-formal-tasks),psn-formal,$(PSN_FORMAL_BUILD))
 
 .PHONY: psn-lint psn-lint-format psn-elab psn-test psn-formal
+
+include $(PSN_DIR)/syn/synth.mk
