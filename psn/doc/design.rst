@@ -97,3 +97,183 @@ side names):
 A step that waits sees its awaited word on ``i_ret`` one cycle after it was on ``i_ring``, offers
 the next word one cycle later, and the host admits it in the cycle after that, which gives the
 three cycles of the specification.
+
+Node frame engine
+-----------------
+
+Every node contains one ``psn_frame_engine``. It follows each frame from its first word, so it
+knows from the header alone where the frame ends, and it owns the bus output register. It decodes
+the header while its last word is on the input and hands the fields to the node in that same
+cycle, because the node's registered outputs must change from the next cycle. ENUM, WRITE and
+READ are served here, together with the ``ID`` and ``ADDR`` registers, and the node only sees a
+write strobe and a register index to read.
+
+For a LOAD, the engine registers the product *K* *P* at the end of the header and counts the
+payload bits left, so the last word and its number of payload bits are known without a divider
+and without a stall. It also keeps the packet index and the bit position within the packet of
+bit 0 of the next two payload words. The node builds its per-word selects and masks from the
+second of these one word ahead, so the path from ``i_bus_data`` to ``o_bus_data`` is only the
+insertion mux. The positions assume *P* of at least ``W`` (one packet boundary per word at
+most), which is the only case in which a scan node takes part in a LOAD.
+
+As an example at ``W`` = 16 with *P* = 20, payload word 0 starts at packet 0, bit 0, word 1 at
+packet 0, bit 16, and word 2 at packet 1, bit 12.
+
+Parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``W``
+     - Bus data width, 16 or 32
+   * - ``NODE_TYPE``
+     - Bits 7:0 of ``ID`` (``NODE_TYPE_SCAN`` or ``NODE_TYPE_REPAIR``)
+   * - ``ID_CHANNELS``
+     - Bits 15:8 of ``ID`` (``N_CH`` in a scan node, 0 in a repair node)
+
+Ports. Cycle *h* is the cycle in which a header's last word is on ``i_bus_*``, and a payload
+word's cycle is the cycle in which that word is on ``i_bus_*``. Outputs marked "comb." are
+combinational from the bus input in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+     - Valid
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Clock and the node's synchronized reset
+     - 
+   * - ``i_bus_vld``, ``i_bus_sof``, ``i_bus_data``
+     - in
+     - 1, 1, ``W``
+     - Bus from the previous part
+     - 
+   * - ``o_bus_vld``, ``o_bus_sof``, ``o_bus_data``
+     - out
+     - 1, 1, ``W``
+     - Bus output register, idle in reset
+     - Every cycle
+   * - ``o_sof``
+     - out
+     - 1
+     - A word with ``sof`` is on the input (comb.)
+     - That cycle
+   * - ``o_trunc``
+     - out
+     - 1
+     - That ``sof`` cut an open frame, header or payload (comb.)
+     - That cycle
+   * - ``o_hdr_vld``
+     - out
+     - 1
+     - The last word of a good header is on the input (comb.)
+     - *h*
+   * - ``o_hdr_err``
+     - out
+     - 1
+     - The last word of a bad header is on the input (comb.)
+     - *h*
+   * - ``o_hdr_type``
+     - out
+     - ``frame_type_e``
+     - ``TYPE`` (comb.)
+     - *h*
+   * - ``o_hdr_mine``
+     - out
+     - 1
+     - ``ADDR`` is broadcast or the node's own valid address (comb.)
+     - *h*
+   * - ``o_hdr_bcast``
+     - out
+     - 1
+     - ``ADDR`` is broadcast (comb.)
+     - *h*
+   * - ``o_hdr_gap``
+     - out
+     - 16
+     - ``GAP`` (comb.)
+     - *h*
+   * - ``o_hdr_first``, ``o_hdr_last``, ``o_hdr_update``, ``o_hdr_recirc``
+     - out
+     - 1
+     - LOAD flags (comb.)
+     - *h*
+   * - ``o_hdr_k``, ``o_hdr_p``
+     - out
+     - 16, 12
+     - ``K`` and ``P`` (comb.)
+     - *h*
+   * - ``o_pay_vld``
+     - out
+     - 1
+     - A LOAD payload word is on the input (comb.), for every LOAD with a good header
+     - Payload word
+   * - ``o_pay_first``, ``o_pay_last``
+     - out
+     - 1
+     - It is the first or the last payload word
+     - Payload word
+   * - ``o_pay_bits``
+     - out
+     - clog2(``W`` + 1)
+     - Payload bits in the word, ``W`` except in the last word
+     - Payload word
+   * - ``o_pay_pkt``, ``o_pay_pos``
+     - out
+     - 16, 12
+     - Packet index and bit position within the packet of the word's bit 0, for *P* >= ``W``
+     - Payload word
+   * - ``o_ahead_vld``
+     - out
+     - 1
+     - ``o_ahead_pkt`` and ``o_ahead_pos`` hold the position of the next payload word (comb.)
+     - *h* of a LOAD, payload word
+   * - ``o_ahead_pkt``, ``o_ahead_pos``
+     - out
+     - 16, 12
+     - Packet index and bit position of the next payload word's bit 0 (0 and 0 in *h*)
+     - With ``o_ahead_vld``
+   * - ``i_ins_mask``, ``i_ins_data``
+     - in
+     - ``W``
+     - Bits of the payload word that the node replaces, and their values. The mask must be 0
+       outside ``o_pay_vld``.
+     - Payload word
+   * - ``o_wr_en``
+     - out
+     - 1
+     - A WRITE to this node, or broadcast, has its last data word on the input (comb.). The
+       register takes ``o_wr_data`` at the end of this cycle.
+     - Last data word
+   * - ``o_wr_idx``, ``o_wr_data``
+     - out
+     - 8, 32
+     - ``REG`` and the data word
+     - With ``o_wr_en``
+   * - ``o_rd_idx``
+     - out
+     - 8
+     - ``REG`` of the current frame
+     - From *h* + 1 to the frame's end
+   * - ``i_rd_data``
+     - in
+     - 32
+     - Value of the node's register ``o_rd_idx``, 0 for ``ID``, ``ADDR`` and unknown indices. It
+       is taken in the cycle of the first slot word.
+     - First slot word
+   * - ``o_addr``, ``o_addr_vld``
+     - out
+     - 6, 1
+     - The node's address and whether it holds one
+     - From the cycle after the ENUM count word
+
+The engine's assertions check that only the node's inserted bits, the ENUM count bits and the READ
+slot differ between input and output, that ``vld`` and ``sof`` pass unchanged, and that the node
+inserts nothing outside a LOAD payload word.
