@@ -14,6 +14,10 @@ psn/rtl/psn_repair_node.sv
 psn/rtl/psn_test_clock_cell.sv
 psn/rtl/psn_repair_check.sv
 psn/rtl/psn_repair_ctrl.sv
+psn/rtl/psn_repair_crc.sv
+psn/rtl/psn_repair_seq.sv
+psn/rtl/psn_repair_expand.sv
+psn/rtl/psn_repair_collect.sv
 psn/rtl/psn_host_admit.sv
 psn/rtl/psn_host_return.sv
 psn/rtl/psn_host_regs.sv

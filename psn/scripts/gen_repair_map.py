@@ -102,7 +102,6 @@ def emit(map_path, out_path, chains):
         "",
         "  // Chains",
         f"  localparam int unsigned MAP_CHAINS = {len(chains)};",
-        f"  localparam int unsigned MAP_MAX_CHAIN_BITS = {max(lengths)};",
         "",
         "  // Enumeration index of each chain's repair node",
     ]
@@ -117,9 +116,16 @@ def emit(map_path, out_path, chains):
     lines += ["", "  // Repair register length of each memory, in chain order"]
     lines += table("MAP_REG_BITS", "[MAX_MEMORIES-1:0][MAP_LEN_W-1:0]",
                    [[f"6'd{bits}" for bits in registers] for _, registers in chains])
-    lines += ["", "  // First cell of each memory's register, counted from the scan-in"]
+    lines += [
+        "",
+        "  // First cell of each memory's register, counted from the scan-in",
+        "  // The controller walks the memories in chain order and needs no offsets, while the",
+        "  // testbench's chain models place every register by them.",
+        "  /* verilator lint_off UNUSEDPARAM */",
+    ]
     lines += table("MAP_REG_CELL", "[MAX_MEMORIES-1:0][MAP_CELL_W-1:0]",
                    [[f"12'd{cell}" for cell in cells] for cells in offsets])
+    lines += ["  /* verilator lint_on UNUSEDPARAM */"]
     lines += ["", "endpackage"]
 
     with open(out_path, "w", encoding="ascii") as handle:

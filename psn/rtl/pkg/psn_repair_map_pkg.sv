@@ -10,7 +10,6 @@ package psn_repair_map_pkg;
 
   // Chains
   localparam int unsigned MAP_CHAINS = 2;
-  localparam int unsigned MAP_MAX_CHAIN_BITS = 72;
 
   // Enumeration index of each chain's repair node
   localparam logic [MAX_CHAINS-1:0][ADDR_W-1:0] MAP_NODE = '{0: 6'd4, 1: 6'd5, default: '0};
@@ -37,10 +36,14 @@ package psn_repair_map_pkg;
   };
 
   // First cell of each memory's register, counted from the scan-in
+  // The controller walks the memories in chain order and needs no offsets, while the
+  // testbench's chain models place every register by them.
+  /* verilator lint_off UNUSEDPARAM */
   localparam logic [MAX_CHAINS-1:0][MAX_MEMORIES-1:0][MAP_CELL_W-1:0] MAP_REG_CELL = '{
       0: '{0: 12'd0, 1: 12'd8, 2: 12'd20, 3: 12'd24, 4: 12'd56, default: '0},
       1: '{0: 12'd0, 1: 12'd24, 2: 12'd30, default: '0},
       default: '0
   };
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
