@@ -1,0 +1,9 @@
+rtl/wrap/pl_lbist_rst_sync.sv
+rtl/wrap/pl_lbist_ram.sv
+psn/rtl/pkg/psn_pkg.sv
+psn/rtl/psn_fifo.sv
+psn/rtl/psn_host_admit.sv
+psn/rtl/psn_host_return.sv
+psn/rtl/psn_host_regs.sv
+psn/rtl/psn_host_top.sv
+psn/dv/unit/host/tb_host.sv

@@ -1,0 +1,828 @@
+// Unit test of the scan network host, with the ring closed by a delay line of a few model nodes
+module tb_host;
+
+  import psn_pkg::*;
+
+  localparam int unsigned W = 16;
+  localparam int unsigned MAX_LAT = 40;
+  localparam int unsigned TIMEOUT_CYCLES = 200000;
+
+  typedef logic [W:0] word_t;  // {sof, data}
+  typedef word_t frame_t[$];
+
+  typedef struct {
+    word_t   word;
+    longint  ring_cycle;
+    source_e src;
+  } expect_t;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  logic rst_n;
+  logic tp_vld;
+  logic tp_sof;
+  logic [W-1:0] tp_data;
+  logic o_tp_vld;
+  logic o_tp_sof;
+  logic [W-1:0] o_tp_data;
+  logic ring_out_vld;
+  logic ring_out_sof;
+  logic [W-1:0] ring_out_data;
+  logic ring_in_vld;
+  logic ring_in_sof;
+  logic [W-1:0] ring_in_data;
+  logic st_tvalid;
+  logic st_tready;
+  logic [W-1:0] st_tdata;
+  logic st_tuser;
+  logic sr_tvalid;
+  logic sr_tready;
+  logic [W-1:0] sr_tdata;
+  logic sr_tuser;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic fuse_req;
+  logic [7:0] fuse_addr;
+  logic repair_fail;
+  logic irq;
+
+  psn_host_top #(
+      .W               (W),
+      .REPAIR_EN       (1'b0),
+      .MAX_RING_LATENCY(MAX_LAT)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_tp_vld     (tp_vld),
+      .i_tp_sof     (tp_sof),
+      .i_tp_data    (tp_data),
+      .o_tp_vld     (o_tp_vld),
+      .o_tp_sof     (o_tp_sof),
+      .o_tp_data    (o_tp_data),
+      .o_ring_vld   (ring_out_vld),
+      .o_ring_sof   (ring_out_sof),
+      .o_ring_data  (ring_out_data),
+      .i_ring_vld   (ring_in_vld),
+      .i_ring_sof   (ring_in_sof),
+      .i_ring_data  (ring_in_data),
+      .i_st_tvalid  (st_tvalid),
+      .o_st_tready  (st_tready),
+      .i_st_tdata   (st_tdata),
+      .i_st_tuser   (st_tuser),
+      .o_sr_tvalid  (sr_tvalid),
+      .i_sr_tready  (sr_tready),
+      .o_sr_tdata   (sr_tdata),
+      .o_sr_tuser   (sr_tuser),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (3'b000),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_fuse_req   (fuse_req),
+      .o_fuse_addr  (fuse_addr),
+      .i_fuse_ack   (1'b0),
+      .i_fuse_data  (32'd0),
+      .i_repair_auto(1'b1),
+      .o_repair_fail(repair_fail),
+      .o_irq        (irq)
+  );
+
+  // Checking
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+      if (errors > 30) $fatal(1, "TEST FAILED: too many errors");
+    end
+  endfunction
+
+  // Frame building
+  function automatic frame_t split(logic [63:0] header, int unsigned header_bits, logic payload[$]);
+    frame_t frame;
+    logic   bits  [$];
+    for (int i = 0; i < int'(header_bits); i++) bits.push_back(header[i]);
+    foreach (payload[i]) bits.push_back(payload[i]);
+    while (bits.size() % W != 0) bits.push_back(1'b0);
+    for (int word = 0; word < bits.size() / W; word++) begin
+      word_t value = '0;
+      for (int b = 0; b < int'(W); b++) value[b] = bits[word*W+b];
+      value[W] = (word == 0);
+      frame.push_back(value);
+    end
+    return frame;
+  endfunction
+
+  function automatic logic [63:0] with_parity(logic [63:0] header, bit is_load);
+    if (is_load) header[63] = ^header[62:0];
+    else header[31] = ^header[30:0];
+    return header;
+  endfunction
+
+  function automatic frame_t frame32(frame_type_e kind, int unsigned addr, int unsigned field,
+                                     bit has_word, logic [31:0] value, bit bad_parity = 0);
+    logic [63:0] header = '0;
+    logic payload[$];
+    header[3:0] = kind;
+    header[9:4] = addr[5:0];
+    header[25:10] = field[15:0];
+    header = with_parity(header, 0);
+    if (bad_parity) header[31] = !header[31];
+    if (has_word) for (int i = 0; i < 32; i++) payload.push_back(value[i]);
+    return split(header, 32, payload);
+  endfunction
+
+  function automatic frame_t enum_frame();
+    return frame32(FRAME_ENUM, 0, 0, 1, 32'h0000_0000);
+  endfunction
+
+  function automatic frame_t write_frame(int unsigned addr, int unsigned register,
+                                         logic [31:0] value);
+    return frame32(FRAME_WRITE, addr, register, 1, value);
+  endfunction
+
+  function automatic frame_t read_frame(int unsigned addr, int unsigned register);
+    return frame32(FRAME_READ, addr, register, 1, 32'h0);
+  endfunction
+
+  function automatic frame_t capture_frame(int unsigned gap);
+    return frame32(FRAME_CAPTURE, 63, gap, 0, 32'h0);
+  endfunction
+
+  function automatic frame_t load_frame(int unsigned addr, int unsigned k, int unsigned p,
+                                        int unsigned seed);
+    logic [63:0] header = '0;
+    logic payload[$];
+    int unsigned state = seed | 1;
+    header[3:0] = FRAME_LOAD;
+    header[9:4] = addr[5:0];
+    header[29:14] = k[15:0];
+    header[43:32] = p[11:0];
+    header = with_parity(header, 1);
+    for (int i = 0; i < int'(k * p); i++) begin
+      state = state * 1103515245 + 12345;
+      payload.push_back(state[16]);
+    end
+    return split(header, 64, payload);
+  endfunction
+
+  // Ring model
+  // Every node adds one cycle; the delay line carries the word to i_ring after ring_lat cycles.
+  // The nodes' changes to ENUM count words and READ slots are applied as the word enters.
+  int unsigned ring_lat = 12;
+  int unsigned ring_nodes = 6;
+  bit ring_enumerated = 0;
+  word_t ring_line[longint];
+  bit ring_line_vld[longint];
+
+  // Ring-side frame decode
+  bit rf_open = 0;
+  int unsigned rf_index = 0;
+  int unsigned rf_length = 0;
+  logic [63:0] rf_header;
+  bit rf_good = 0;
+
+  function automatic logic [31:0] node_register(int unsigned addr, int unsigned register);
+    if (register == 0) return {16'h5053, 8'd0, 8'd1};
+    return 32'hA500_0000 | (addr << 8) | register;
+  endfunction
+
+  function automatic int unsigned header_words(logic [3:0] kind);
+    return (kind == FRAME_LOAD) ? 64 / W : 32 / W;
+  endfunction
+
+  function automatic word_t ring_transform(word_t word);
+    word_t result = word;
+    if (word[W]) begin
+      rf_open   = 1;
+      rf_index  = 0;
+      rf_header = '0;
+      rf_good   = 0;
+      rf_length = header_words(word[3:0]);
+    end else if (!rf_open) begin
+      return result;
+    end
+    if (rf_index < header_words(rf_header[3:0] | (rf_index == 0 ? word[3:0] : 4'd0))) begin
+      rf_header[rf_index*W+:W] = word[W-1:0];
+    end
+    if (rf_index + 1 == header_words(rf_header[3:0])) begin
+      logic [3:0] kind = rf_header[3:0];
+      bit parity_ok = (kind == FRAME_LOAD) ? ~^rf_header : ~^rf_header[31:0];
+      int unsigned k = rf_header[29:14];
+      int unsigned p = rf_header[43:32];
+      rf_good = parity_ok && kind >= 1 && kind <= 6 && !(kind == FRAME_LOAD && (k == 0 || p == 0));
+      if (rf_good && kind inside {FRAME_ENUM, FRAME_WRITE, FRAME_READ}) rf_length += 32 / W;
+      if (rf_good && kind == FRAME_LOAD) rf_length += (k * p + W - 1) / W;
+    end else if (rf_index >= header_words(rf_header[3:0]) && rf_good) begin
+      int unsigned payload_word = rf_index - header_words(rf_header[3:0]);
+      logic [3:0] kind = rf_header[3:0];
+      int unsigned addr = rf_header[9:4];
+      if (kind == FRAME_ENUM && payload_word == 0) begin
+        int unsigned count = word[5:0];
+        for (int node = 0; node < int'(ring_nodes); node++) count = (count <= 61) ? count + 1 : 63;
+        result[5:0] = count[5:0];
+        ring_enumerated = 1;
+      end
+      if (kind == FRAME_READ && ring_enumerated && addr < ring_nodes && addr < 62) begin
+        logic [31:0] value = node_register(addr, rf_header[17:10]);
+        result[W-1:0] = value[payload_word*W+:W];
+      end
+    end
+    rf_index++;
+    if (rf_index >= rf_length) rf_open = 0;
+    return result;
+  endfunction
+
+  // Scoreboards
+  expect_t expect_pins[$];
+  expect_t expect_stream[$];
+  expect_t expect_apb[$];
+  word_t stream_taken[longint];
+  word_t pin_sent[longint];
+  word_t tx_written[$];
+  bit pins_expected = 1;
+  int unsigned admitted_apb = 0;
+  int unsigned popped_rx = 0;
+  int unsigned max_apb_out = 0;
+  int unsigned taken_stream = 0;
+  int unsigned popped_stream = 0;
+  int unsigned discarded_stream = 0;
+  int unsigned admitted_count[3];
+
+  // Drop the expected returns that a flush or reset will discard
+  function automatic void discard_from(longint first_cycle);
+    expect_t keep[$];
+    foreach (expect_stream[i]) begin
+      if (expect_stream[i].ring_cycle >= first_cycle) discarded_stream++;
+      else keep.push_back(expect_stream[i]);
+    end
+    expect_stream = keep;
+    keep = {};
+    foreach (expect_apb[i]) begin
+      if (expect_apb[i].ring_cycle >= first_cycle) admitted_apb--;
+      else keep.push_back(expect_apb[i]);
+    end
+    expect_apb = keep;
+    keep = {};
+    foreach (expect_pins[i])
+    if (expect_pins[i].ring_cycle < first_cycle) keep.push_back(expect_pins[i]);
+    expect_pins = keep;
+  endfunction
+
+  // Monitor of o_ring, sampled in the middle of each cycle
+  always @(negedge clk) begin
+    if (ring_out_vld) begin
+      automatic word_t word = {ring_out_sof, ring_out_data};
+      expect_t entry;
+      entry.ring_cycle = cycle + longint'(ring_lat);
+      if (stream_taken.exists(cycle - 1)) begin
+        entry.src = SRC_STREAM;
+        check(word == stream_taken[cycle-1], $sformatf(
+              "stream word taken in %0d admitted as %h, expected %h",
+              cycle - 1,
+              word,
+              stream_taken[cycle-1]
+              ));
+      end else if (pins_expected && pin_sent.exists(cycle - 2)) begin
+        entry.src = SRC_PINS;
+        check(word == pin_sent[cycle-2], $sformatf(
+              "pin word admitted as %h, expected %h", word, pin_sent[cycle-2]));
+      end else begin
+        entry.src = SRC_APB;
+        check(tx_written.size() != 0, $sformatf("word %h admitted from no source", word));
+        if (tx_written.size() != 0) begin
+          automatic word_t expected = tx_written.pop_front();
+          check(word == expected, $sformatf("TX word admitted as %h, expected %h", word, expected));
+        end
+        admitted_apb++;
+        if (admitted_apb - popped_rx > max_apb_out) max_apb_out = admitted_apb - popped_rx;
+        check(admitted_apb - popped_rx <= RX_DEPTH, "more APB words out than the RX FIFO holds");
+      end
+      admitted_count[entry.src]++;
+      entry.word = ring_transform(word);
+      ring_line[entry.ring_cycle] = entry.word;
+      ring_line_vld[entry.ring_cycle] = 1;
+      case (entry.src)
+        SRC_PINS: expect_pins.push_back(entry);
+        SRC_STREAM: expect_stream.push_back(entry);
+        default: expect_apb.push_back(entry);
+      endcase
+    end else begin
+      check(!stream_taken.exists(cycle - 1), "stream word taken but not admitted");
+      check(!(pins_expected && pin_sent.exists(cycle - 2) && rst_n && !flushing_expected),
+            "pin word not admitted");
+    end
+    check(ring_out_vld || (!ring_out_sof && ring_out_data == '0), "idle ring word not zero");
+  end
+
+  // Ring output
+  always @(posedge clk) begin
+    #1;
+    if (ring_line_vld.exists(cycle)) begin
+      ring_in_vld  = 1'b1;
+      ring_in_sof  = ring_line[cycle][W];
+      ring_in_data = ring_line[cycle][W-1:0];
+      ring_line.delete(cycle);
+      ring_line_vld.delete(cycle);
+    end else begin
+      ring_in_vld  = 1'b0;
+      ring_in_sof  = 1'b0;
+      ring_in_data = '0;
+    end
+  end
+
+  // Pin returns, one cycle after the ring
+  always @(negedge clk) begin
+    if (o_tp_vld) begin
+      check(expect_pins.size() != 0, $sformatf("unexpected pin return %h", {o_tp_sof, o_tp_data}));
+      if (expect_pins.size() != 0) begin
+        automatic expect_t entry = expect_pins.pop_front();
+        check({o_tp_sof, o_tp_data} == entry.word && cycle == entry.ring_cycle + 1, $sformatf(
+              "pin return %h in %0d, expected %h in %0d",
+              {
+                o_tp_sof, o_tp_data
+              },
+              cycle,
+              entry.word,
+              entry.ring_cycle + 1
+              ));
+      end
+    end
+  end
+
+  // Pin driver
+  word_t pin_queue[$];
+  always @(posedge clk) begin
+    #1;
+    if (pin_queue.size() != 0) begin
+      automatic word_t word = pin_queue.pop_front();
+      tp_vld = 1'b1;
+      tp_sof = word[W];
+      tp_data = word[W-1:0];
+      pin_sent[cycle] = word;
+    end else begin
+      tp_vld  = 1'b0;
+      tp_sof  = 1'b0;
+      tp_data = '0;
+    end
+  end
+
+  // Stream source, with random pauses between words
+  word_t stream_queue[$];
+  int unsigned stream_idle_pct = 0;
+  bit stream_hold = 0;
+  always @(posedge clk) begin
+    #1;
+    if (!st_tvalid || stream_taken.exists(cycle - 1)) begin
+      if (stream_queue.size() != 0 && !stream_hold && $urandom_range(99) >= stream_idle_pct) begin
+        st_tvalid = 1'b1;
+        st_tuser  = stream_queue[0][W];
+        st_tdata  = stream_queue[0][W-1:0];
+      end else begin
+        st_tvalid = 1'b0;
+        st_tuser  = 1'b0;
+        st_tdata  = '0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (st_tvalid && st_tready) begin
+      stream_taken[cycle] = stream_queue.pop_front();
+      taken_stream++;
+    end
+  end
+
+  // Stream sink
+  int unsigned sink_ready_pct = 100;
+  always @(posedge clk) begin
+    #1;
+    sr_tready = ($urandom_range(99) < sink_ready_pct);
+  end
+
+  always @(negedge clk) begin
+    if (sr_tvalid && sr_tready) begin
+      popped_stream++;
+      check(expect_stream.size() != 0, "unexpected stream return");
+      if (expect_stream.size() != 0) begin
+        automatic expect_t entry = expect_stream.pop_front();
+        check({sr_tuser, sr_tdata} == entry.word, $sformatf(
+              "stream return %h, expected %h", {sr_tuser, sr_tdata}, entry.word));
+      end
+    end
+  end
+
+  // Exact stream ready
+  // In cycle c, tready is high when the stream owns the ring, no flush runs, c+1 is outside a
+  // gap, and the words taken before c, less those popped or discarded, are below 128.
+  bit stream_checked = 0;
+  bit flushing_expected = 0;
+  longint gap_end = -1;
+  always @(negedge clk) begin
+    if (stream_checked && rst_n) begin
+      automatic int used = int'(taken_stream) - int'(popped_stream) - int'(discarded_stream);
+      automatic bit expected = !flushing_expected && (cycle > gap_end) && (used < STREAM_RET_DEPTH);
+      // The take of this cycle counts from the next one
+      if (st_tvalid && st_tready) used = used - 1;
+      check(st_tready == expected, $sformatf(
+            "tready %0d, expected %0d (used %0d)", st_tready, expected, used));
+    end
+  end
+
+  // Gap of a CAPTURE or RESET taken from the stream
+  int unsigned st_frame_index = 0;
+  logic [31:0] st_header;
+  always @(negedge clk) begin
+    if (st_tvalid && st_tready) begin
+      if (st_tuser) st_frame_index = 0;
+      if (st_frame_index < 32 / W) st_header[st_frame_index*W+:W] = st_tdata;
+      if (st_frame_index + 1 == 32 / W && st_header[3:0] inside {FRAME_CAPTURE, FRAME_RESET} &&
+          ~^st_header && st_header[25:10] != 0)
+        gap_end = cycle + longint'(st_header[25:10]);
+      st_frame_index++;
+    end
+  end
+
+  // APB
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     output logic [31:0] rdata, output bit err, output longint done_cycle,
+                     input logic [3:0] strobe = 4'hF, output int waits);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strobe;
+    waits = 0;
+    @(posedge clk);
+    #1 penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      waits++;
+      @(posedge clk);
+      #1;
+    end
+    rdata = prdata;
+    err = pslverr;
+    done_cycle = cycle;
+    @(posedge clk);
+    #1 psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input bit expect_err = 0);
+    logic [31:0] rdata;
+    bit err;
+    longint done_cycle;
+    int waits;
+    apb(1, addr, data, rdata, err, done_cycle, 4'hF, waits);
+    check(err == expect_err, $sformatf("write %h: pslverr %0d", addr, err));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] value,
+                          input bit expect_err = 0);
+    bit err;
+    longint done_cycle;
+    int waits;
+    apb(0, addr, 0, value, err, done_cycle, 4'hF, waits);
+    check(err == expect_err, $sformatf("read %h: pslverr %0d", addr, err));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] mask,
+                            input logic [31:0] expected, input string what);
+    logic [31:0] value;
+    read_reg(addr, value);
+    check((value & mask) == expected, $sformatf(
+          "%s: read %h, expected %h", what, value & mask, expected));
+  endtask
+
+  task automatic idle(int unsigned count);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  // RX reads, checked against the returns of the APB source
+  task automatic read_rx(int unsigned count);
+    logic [31:0] value;
+    repeat (count) begin
+      read_reg(HREG_RX_DATA, value);
+      popped_rx++;
+      check(expect_apb.size() != 0, "RX word without an APB frame");
+      if (expect_apb.size() != 0) begin
+        expect_t entry = expect_apb.pop_front();
+        check(value == 32'(entry.word[W-1:0]), $sformatf(
+              "RX word %h, expected %h", value, entry.word[W-1:0]));
+      end
+    end
+  endtask
+
+  task automatic push_tx(frame_t frame);
+    foreach (frame[i]) begin
+      write_reg(frame[i][W] ? HREG_TX_DATA_SOF : HREG_TX_DATA, 32'(frame[i][W-1:0]));
+      tx_written.push_back(frame[i]);
+    end
+  endtask
+
+  task automatic wait_until(ref bit condition, input int unsigned limit, input string what);
+    int unsigned count = 0;
+    while (!condition && count < limit) begin
+      @(posedge clk);
+      count++;
+    end
+    #1;
+    check(condition, what);
+  endtask
+
+  task automatic wait_rx_level(int unsigned level);
+    logic [31:0] value;
+    for (int i = 0; i < 400; i++) begin
+      read_reg(HREG_FIFO_STATUS, value);
+      if (value[7:0] >= level) return;
+    end
+    check(0, $sformatf("RX level never reached %0d", level));
+  endtask
+
+  task automatic wait_stream_done();
+    for (int i = 0; i < 20000; i++) begin
+      if (stream_queue.size() == 0 && expect_stream.size() == 0) return;
+      @(posedge clk);
+    end
+    #1;
+    check(0, "stream traffic did not finish");
+  endtask
+
+  task automatic host_reset(int unsigned cycles);
+    @(posedge clk);
+    #1 rst_n = 1'b0;
+    discard_from(cycle);
+    expect_apb = {};
+    expect_stream = {};
+    expect_pins = {};
+    tx_written = {};
+    admitted_apb = 0;
+    popped_rx = 0;
+    taken_stream = 0;
+    popped_stream = 0;
+    discarded_stream = 0;
+    flushing_expected = 1;
+    repeat (cycles) begin
+      @(negedge clk);
+      check(!pready && !st_tready && !ring_out_vld && !sr_tvalid, "port active in reset");
+      @(posedge clk);
+      #1;
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // APB accesses of the stimulus
+  logic [31:0] value;
+  longint done_cycle;
+  bit err;
+  int waits;
+  longint release_cycle;
+  longint flush_cycle;
+  longint last_stream_admit;
+  longint first_apb_admit;
+  int unsigned expected_pins;
+
+  initial begin
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    tp_vld = 1'b0;
+    st_tvalid = 1'b0;
+    st_tuser = 1'b0;
+    st_tdata = '0;
+    sr_tready = 1'b0;
+    ring_in_vld = 1'b0;
+    ring_in_sof = 1'b0;
+    ring_in_data = '0;
+    flushing_expected = 1;
+
+    // Reset, then a STATUS read set up in the first cycle after it
+    host_reset(4);
+    release_cycle = cycle;
+    idle(2);
+    apb(0, HREG_STATUS, 0, value, err, done_cycle, 4'hF, waits);
+    check(done_cycle == release_cycle + 3 && waits == 0, "first access after reset not at once");
+    check(value[HSTAT_FLUSHING] && value[1:0] == SRC_PINS, "not flushing after reset");
+
+    // Flush length: the pins' words are dropped until MAX_RING_LATENCY idle cycles have passed,
+    // counted from release + 2. The last flushing cycle is release + 1 + MAX_LAT.
+    pins_expected = 0;
+    while (cycle < release_cycle + MAX_LAT - 3) idle(1);
+    for (int i = 0; i < 8; i++) begin
+      automatic word_t word = {1'b0, 16'(16'h7000 + i)};
+      pin_queue.push_back(word);
+    end
+    wait (cycle == release_cycle + 1 + MAX_LAT);
+    #1 flushing_expected = 0;
+    idle(2);
+    pins_expected = 1;
+    idle(10);
+    expected_pins = 0;
+    foreach (pin_sent[sent_cycle]) if (sent_cycle >= release_cycle + 1 + MAX_LAT) expected_pins++;
+    check(expected_pins == 5 && admitted_count[SRC_PINS] == expected_pins, $sformatf(
+          "pins admitted %0d words after the flush, expected %0d",
+          admitted_count[SRC_PINS],
+          expected_pins
+          ));
+    expect_reg(HREG_ERR, 32'h0000_00FF, 32'h0000_0060, "PIN_IGNORED and FRAMING_ERR after flush");
+    write_reg(HREG_ERR, 32'hFF);
+    idle(30);
+    expect_pins = {};
+    write_reg(HREG_IRQ_STATUS, 32'hF);
+    expect_reg(HREG_IRQ_STATUS, 32'hF, 32'h0, "IRQ_STATUS cleared");
+
+    // ENUM from the pins
+    begin
+      automatic frame_t frame = enum_frame();
+      foreach (frame[i]) pin_queue.push_back(frame[i]);
+    end
+    idle(ring_lat + 10);
+    check(expect_pins.size() == 0, "ENUM did not return to the pins");
+    expect_reg(HREG_ENUM, 32'h0001_FF3F, {15'd0, 1'b1, 8'(ring_lat), 2'd0, 6'(ring_nodes)},
+               "ENUM result");
+    expect_reg(HREG_IRQ_STATUS, 32'hF, 32'h1, "ENUM_DONE");
+    expect_reg(HREG_ERR, 32'hFF, 32'h0, "no error after ENUM");
+
+    // Registers
+    expect_reg(HREG_ID, 32'hFFFF_FFFF, {8'h50, 8'(MAX_LAT), 7'd0, 1'b0, 8'(W)}, "ID");
+    expect_reg(HREG_FUSE_TIMEOUT, 32'hFFFF_FFFF, 32'd1000, "FUSE_TIMEOUT reset value");
+    write_reg(HREG_FUSE_TIMEOUT, 32'h0001_2345);
+    expect_reg(HREG_FUSE_TIMEOUT, 32'hFFFF_FFFF, 32'h0000_2345, "FUSE_TIMEOUT");
+    write_reg(HREG_ID, 32'h1, 1);
+    write_reg(HREG_STATUS, 32'h1, 1);
+    write_reg(12'h02C, 32'h1, 1);
+    write_reg(12'h044, 32'h1, 1);
+    write_reg(12'h800, 32'h1, 1);
+    read_reg(12'h3FC, value, 1);
+    read_reg(12'h006, value, 1);
+    read_reg(HREG_RX_DATA, value, 1);
+    check(value == 0, "refused read returns data");
+    expect_reg(HREG_TX_DATA, 32'hFFFF_FFFF, 32'h0, "TX_DATA reads 0");
+    apb(1, HREG_IRQ_ENABLE, 32'hF, value, err, done_cycle, 4'h7, waits);
+    check(err, "partial strobe not refused");
+    expect_reg(HREG_IRQ_ENABLE, 32'hF, 32'h0, "partial strobe wrote");
+    write_reg(HREG_IRQ_ENABLE, 32'h5);
+    expect_reg(HREG_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h5, "IRQ_ENABLE");
+    @(negedge clk);
+    check(irq, "ENUM_DONE enabled but no interrupt");
+    write_reg(HREG_IRQ_STATUS, 32'h1);
+    @(negedge clk);
+    check(!irq, "interrupt after clearing");
+    apb(0, HREG_RB_WINDOW + 12'h10, 0, value, err, done_cycle, 4'hF, waits);
+    check(waits == 1 && !err && value == 0, "buffer window read");
+    apb(1, HREG_RB_WINDOW, 32'h1, value, err, done_cycle, 4'hF, waits);
+    check(waits == 0 && err, "buffer window write");
+    expect_reg(HREG_REPAIR_STATUS, 32'hFFFF_FFFF, 32'h0, "REPAIR_STATUS idle");
+    check(!repair_fail, "repair failure before any command");
+    write_reg(HREG_IRQ_ENABLE, 32'h8);
+    write_reg(HREG_REPAIR_CMD, 32'h1);
+    idle(2);
+    expect_reg(HREG_REPAIR_STATUS, 32'hFFFF_FFFF, 32'h0000_0B03, "REPAIR_STATUS not built");
+    expect_reg(HREG_IRQ_STATUS, 32'hF, 32'h8, "REPAIR_ERR");
+    check(repair_fail && irq && !fuse_req, "repair failure outputs");
+    write_reg(HREG_IRQ_STATUS, 32'h8);
+    write_reg(HREG_IRQ_ENABLE, 32'h0);
+    write_reg(HREG_CTRL, 32'h3);
+    expect_reg(HREG_CTRL, 32'h1FF, 32'h3, "CTRL.SRC reads as written");
+    expect_reg(HREG_STATUS, 32'h7, {29'd0, 1'b0, SRC_PINS}, "SRC 3 treated as pins");
+
+    // Pin frame errors
+    begin
+      automatic frame_t bad = frame32(FRAME_WRITE, 1, 2, 1, 32'h1234_5678, 1);
+      automatic frame_t good = write_frame(1, 2, 32'h1234_5678);
+      automatic frame_t capture = capture_frame(10);
+      foreach (bad[i]) pin_queue.push_back(bad[i]);
+      idle(6);
+      expect_reg(HREG_ERR, 32'hFF, 32'h28, "HDR_ERR and FRAMING_ERR of a bad header");
+      write_reg(HREG_ERR, 32'hFF);
+      pin_queue.push_back(good[0]);
+      pin_queue.push_back(good[1]);
+      foreach (good[i]) pin_queue.push_back(good[i]);
+      idle(8);
+      expect_reg(HREG_ERR, 32'hFF, 32'h10, "TRUNC");
+      write_reg(HREG_ERR, 32'hFF);
+      foreach (capture[i]) pin_queue.push_back(capture[i]);
+      foreach (good[i]) pin_queue.push_back(good[i]);
+      idle(8);
+      expect_reg(HREG_ERR, 32'hFF, 32'h01, "GAP_ERR");
+      expect_reg(HREG_IRQ_STATUS, 32'h2, 32'h2, "error interrupt");
+      write_reg(HREG_ERR, 32'hFF);
+      write_reg(HREG_IRQ_STATUS, 32'hF);
+      idle(ring_lat + 4);
+      check(expect_pins.size() == 0, "pin frames did not return");
+    end
+
+    // APB source
+    write_reg(HREG_CTRL, SRC_APB);
+    idle(2);
+    expect_reg(HREG_STATUS, 32'h7, {29'd0, 1'b0, SRC_APB}, "APB source active");
+    pins_expected = 0;
+    pin_queue.push_back({1'b1, 16'h0001});
+    idle(4);
+    expect_reg(HREG_ERR, 32'hFF, 32'h40, "PIN_IGNORED");
+    write_reg(HREG_ERR, 32'hFF);
+    push_tx(read_frame(3, 0));
+    push_tx(read_frame(5, 7));
+    push_tx(read_frame(40, 0));
+    push_tx(write_frame(2, 2, 32'h3));
+    wait_rx_level(16);
+    read_rx(16);
+    check(expect_apb.size() == 0, "APB frames left over");
+
+    // A LOAD longer than the RX FIFO, with the RX FIFO unread
+    begin
+      automatic frame_t frame = load_frame(1, 50, 16, 7);
+      automatic int unsigned sent = 0;
+      max_apb_out = 0;
+      while (sent < frame.size()) begin
+        read_reg(HREG_FIFO_STATUS, value);
+        if (value[23:16] < TX_DEPTH && sent < 36) begin
+          automatic frame_t part = {frame[sent]};
+          push_tx(part);
+          sent++;
+        end else if (sent >= 36) begin
+          break;
+        end
+      end
+      idle(ring_lat + 10);
+      check(max_apb_out == RX_DEPTH, $sformatf(
+            "APB words out %0d, expected %0d", max_apb_out, RX_DEPTH));
+      expect_reg(HREG_FIFO_STATUS, 32'h00FF_01FF, {8'd0, 8'd4, 7'd0, 1'b1, 8'd32},
+                 "RX full, TX holding the rest");
+      expect_reg(HREG_STATUS, 32'h50, 32'h50, "RX_HELD with the frame open");
+      read_rx(1);
+      idle(ring_lat + 6);
+      expect_reg(HREG_FIFO_STATUS, 32'h00FF_00FF, {8'd0, 8'd3, 8'd0, 8'd32}, "one word per credit");
+      while (sent < frame.size()) begin
+        read_reg(HREG_FIFO_STATUS, value);
+        if (value[23:16] < TX_DEPTH) begin
+          automatic frame_t part = {frame[sent]};
+          push_tx(part);
+          sent++;
+        end else begin
+          read_rx(1);
+        end
+      end
+      while (expect_apb.size() != 0 || tx_written.size() != 0) begin
+        read_reg(HREG_FIFO_STATUS, value);
+        if (value[7:0] != 0) read_rx(1);
+      end
+      expect_reg(HREG_STATUS, 32'h50, 32'h00, "RX_HELD after the LOAD");
+    end
+
+    // TX overflow, with the pins owning the ring so that the FIFO fills
+    write_reg(HREG_CTRL, SRC_PINS);
+    pins_expected = 1;
+    for (int i = 0; i < 8; i++) push_tx(write_frame(2, 6, 32'(i)));
+    apb(1, HREG_TX_DATA, 32'h0, value, err, done_cycle, 4'hF, waits);
+    check(err, "TX write when full not refused");
+    expect_reg(HREG_FIFO_STATUS, 32'h00FF_0000, {8'd0, 8'd32, 16'd0}, "TX full");
+    expect_reg(HREG_ERR, 32'hFF, 32'h80, "TX_OVERFLOW");
+    write_reg(HREG_ERR, 32'hFF);
+    write_reg(HREG_CTRL, SRC_APB);
+    pins_expected = 0;
+    while (expect_apb.size() != 0 || tx_written.size() != 0) begin
+      read_reg(HREG_FIFO_STATUS, value);
+      if (value[7:0] != 0) read_rx(1);
+    end
+
+    $display("checks %0d, errors %0d", checks, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Time-out
+  always @(posedge clk) begin
+    if (cycle > TIMEOUT_CYCLES) $fatal(1, "TEST FAILED: time-out");
+  end
+
+endmodule
