@@ -1,0 +1,106 @@
+// Fuse array with random latency on the host's request and acknowledge port
+
+typedef struct {
+  longint unsigned request;
+  longint unsigned ack;
+  longint unsigned ack_low;
+  int unsigned     addr;
+  bit              answered;
+} psn_rtb_fuse_read_t;
+
+class psn_rtb_fuse;
+
+  virtual psn_rtb_fuse_if vif;
+  virtual psn_rtb_probe_if probe;
+
+  bit [31:0] image[BUFFER_WORDS];
+  int unsigned min_latency = 1;
+  int unsigned max_latency = 6;
+  bit hold_ack = 1'b1;
+  int timeout_word = -1;
+  psn_rtb_fuse_read_t reads[$];
+
+  function new(virtual psn_rtb_fuse_if vif, virtual psn_rtb_probe_if probe);
+    this.vif = vif;
+    this.probe = probe;
+    vif.ack = 1'b0;
+    vif.data = '0;
+  endfunction
+
+  // Unused words hold random data, so that a read past the image shows
+  function void load(bit [31:0] words[$]);
+    foreach (image[i]) image[i] = i < words.size() ? words[i] : $urandom;
+    hold_ack = 1'($urandom);
+    max_latency = $urandom_range(12, 1);
+    reads.delete();
+  endfunction
+
+  task automatic run();
+    enum {IDLE, WAIT, ACK} state = IDLE;
+    psn_rtb_fuse_read_t read;
+    int unsigned latency = 0;
+    longint unsigned low_at = 0;
+    forever begin
+      @(posedge vif.clk);
+      #(DRIVE_DELAY);
+      if (!probe.rst_n) begin
+        state = IDLE;
+        vif.ack = 1'b0;
+        continue;
+      end
+      case (state)
+        IDLE: begin
+          vif.ack = 1'b0;
+          vif.data = $urandom;
+          if (vif.req) begin
+            read.request = probe.cycle;
+            read.addr = vif.addr;
+            read.answered = 1'b0;
+            latency = $urandom_range(max_latency, min_latency);
+            state = WAIT;
+          end
+        end
+        WAIT: begin
+          vif.data = $urandom;
+          if (!vif.req) begin
+            psn_rtb_report::check(int'(read.addr) == timeout_word, $sformatf(
+                                  "fuse request of word %0d dropped before its acknowledge",
+                                  read.addr));
+            reads.push_back(read);
+            state = IDLE;
+          end else begin
+            psn_rtb_report::check(vif.addr == read.addr, $sformatf(
+                                  "fuse address changed from %0d to %0d within a request",
+                                  read.addr, vif.addr));
+            if (int'(read.addr) != timeout_word && probe.cycle - read.request == latency) begin
+              vif.ack = 1'b1;
+              vif.data = image[read.addr];
+              read.ack = probe.cycle;
+              read.answered = 1'b1;
+              low_at = 0;
+              state = ACK;
+            end
+          end
+        end
+        ACK: begin
+          vif.data = $urandom;
+          if (probe.cycle == read.ack + 1)
+            psn_rtb_report::check(!vif.req, $sformatf(
+                                  "fuse request of word %0d not dropped in the cycle after its acknowledge",
+                                  read.addr));
+          if (!hold_ack) low_at = read.ack + 1;
+          else if (low_at == 0 && !vif.req) low_at = probe.cycle + 1 + $urandom_range(1, 0);
+          else if (low_at != 0 && vif.req)
+            psn_rtb_report::error("fuse request raised again before the acknowledge fell");
+          if (low_at != 0 && probe.cycle == low_at) begin
+            vif.ack = 1'b0;
+            read.ack_low = probe.cycle;
+            reads.push_back(read);
+            state = IDLE;
+          end
+        end
+      endcase
+    end
+  endtask
+
+endclass

@@ -1,0 +1,521 @@
+// Tests of the repair testbench, selected by +TEST
+
+class psn_rtb_tests;
+
+  psn_rtb_env env;
+
+  function new(psn_rtb_env env);
+    this.env = env;
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "poweron": poweron();
+      "command": command();
+      "readback": readback();
+      "soft": soft_repair();
+      "scan_active": scan_active();
+      "err_magic", "err_count", "err_crc", "err_order", "err_duplicate", "err_range":
+      image_error(name);
+      "err_timeout": err_timeout();
+      "reset_load": reset_load();
+      "unpaced": unpaced();
+      "norepair": norepair();
+      "node_missing": node_error(0, RERR_MISSING_NODE);
+      "node_not_repair": node_error(1, RERR_NOT_REPAIR);
+      "rb_overflow": rb_overflow();
+      default: psn_rtb_report::setup_error($sformatf("unknown test %s", name));
+    endcase
+    psn_rtb_report::finish(name);
+  endtask
+
+  // Reset with the strap low and wait for the host's flush
+  task automatic quiet_start(int unsigned shape = 2);
+    env.set_ring(shape);
+    env.preset_chains();
+    env.chip_reset(1'b0);
+    env.after_reset();
+    env.wait_flush();
+  endtask
+
+  task automatic fuse_repair(output psn_rtb_record_t records[$], input int unsigned percent = 50);
+    bit [31:0] image[$];
+    psn_rtb_prediction run;
+    env.random_image(image, records, percent);
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+  endtask
+
+  task automatic check_host_idle(int unsigned source);
+    env.apb.expect_read(HREG_STATUS, 32'(source), 32'h8B, "host STATUS after the run");
+    env.apb.expect_read(HREG_ERR, 32'd0, 32'hFF, "host ERR");
+  endtask
+
+  // Power-on repair from the strap
+  task automatic poweron();
+    bit [31:0] image[$];
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    env.set_ring(2);
+    env.preset_chains();
+    env.random_image(image, records, 60);
+    env.fuse.load(image);
+    env.fuse.timeout_word = -1;
+    env.mon.clear();
+    env.chip_reset(1'b1);
+    env.after_reset();
+    env.repair(RUN_FUSE, image, 1'b1, -1, run);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // Two repairs on the register command; the second clears what the first set
+  task automatic command();
+    psn_rtb_record_t records[$];
+    psn_rtb_word_t words[$];
+    psn_rtb_word_t returned[$];
+    psn_rtb_word_t expected[$];
+    longint unsigned access_cycle;
+    quiet_start();
+    env.apb.expect_read(HREG_FUSE_TIMEOUT, FUSE_TIMEOUT_RESET, 32'hFFFF, "FUSE_TIMEOUT reset value");
+    fuse_repair(records, 70);
+    fuse_repair(records, 30);
+    check_host_idle(SRC_PINS);
+
+    // Repair nodes after the run
+    env.apb.write(HREG_CTRL, SRC_APB, access_cycle);
+    for (int node = 4; node < 6; node++) begin
+      env.add_frame(words, psn_rtb_model::header(FRAME_READ, node, NREG_CTRL), 32'd0);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_READ, node, NREG_CTRL), 32'd0);
+      env.add_frame(words, psn_rtb_model::header(FRAME_READ, node, NREG_STATUS), 32'd0);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_READ, node, NREG_STATUS), 32'd0);
+      env.add_frame(words, psn_rtb_model::header(FRAME_READ, node, NREG_ADDR), 32'd0);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_READ, node, NREG_ADDR),
+                    32'(node) | 32'h100);
+    end
+    env.apb_frames(words, returned);
+    compare_returns("repair node registers", returned, expected);
+  endtask
+
+  function void compare_returns(string what, psn_rtb_word_t seen[$], psn_rtb_word_t expected[$]);
+    psn_rtb_report::check_value(seen.size(), expected.size(), {what, ", returned words"});
+    for (int i = 0; i < seen.size() && i < expected.size(); i++)
+      psn_rtb_report::check(seen[i].sof == expected[i].sof && seen[i].data == expected[i].data,
+                            $sformatf("%s, word %0d: expected sof %0d data 0x%08h, seen sof %0d data 0x%08h",
+                                      what, i, expected[i].sof, expected[i].data, seen[i].sof,
+                                      seen[i].data));
+  endfunction
+
+  // Readback after random analysis results; the chains keep them and the latches stay
+  task automatic readback();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] none[$];
+    quiet_start();
+    fuse_repair(records, 50);
+    env.set_results(40);
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    env.set_results(100);
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // Soft repair from the readback buffer, and from a buffer with a bad CRC
+  task automatic soft_repair();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    bit [31:0] none[$];
+    quiet_start();
+    fuse_repair(records, 50);
+    env.set_results(30);
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    env.repair(RUN_SOFT, none, 1'b0, -1, run);
+    for (int r = 0; r < 2; r++)
+      psn_rtb_report::check((env.model.latches[r] & env.length_mask(r)) ==
+                            (env.model.results[r] & env.length_mask(r)),
+                            "model: soft repair should load the analysis results");
+
+    env.random_image(image, records, 50);
+    image[$] ^= 32'h0000_0100;
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    env.repair(RUN_SOFT, none, 1'b0, -1, run);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // Scan nodes in test mode and configured while the controller repairs
+  task automatic scan_active();
+    psn_rtb_record_t records[$];
+    psn_rtb_word_t words[$];
+    psn_rtb_word_t returned[$];
+    psn_rtb_word_t expected[$];
+    bit [31:0] slice[4];
+    bit [31:0] mode[4];
+    int unsigned n_ch[4] = '{8, 8, 1, 16};
+    longint unsigned access_cycle;
+    quiet_start();
+    env.apb.write(HREG_CTRL, SRC_APB, access_cycle);
+
+    env.add_frame(words, psn_rtb_model::header(FRAME_ENUM, 0, 0), 32'd0);
+    env.add_frame(expected, psn_rtb_model::header(FRAME_ENUM, 0, 0), 32'(env.model.node_count));
+    for (int j = 0; j < 4; j++) begin
+      slice[j] = {3'd0, 5'd0, 3'd0, 5'($urandom_range(n_ch[j], 1)), 4'd0, 12'($urandom_range(15, 0))};
+      mode[j] = {21'd0, 3'($urandom_range(7, 0)), 8'd0};
+      env.add_frame(words, psn_rtb_model::header(FRAME_WRITE, j, NREG_SLICE), slice[j]);
+      env.add_frame(words, psn_rtb_model::header(FRAME_WRITE, j, NREG_MODE), mode[j]);
+      env.add_frame(words, psn_rtb_model::header(FRAME_WRITE, j, NREG_CTRL), 32'd3);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_WRITE, j, NREG_SLICE), slice[j]);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_WRITE, j, NREG_MODE), mode[j]);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_WRITE, j, NREG_CTRL), 32'd3);
+    end
+    env.apb_frames(words, returned);
+    compare_returns("scan node configuration", returned, expected);
+    env.step(20);
+    psn_rtb_report::check(env.probe.test_mode == 4'hF, "scan nodes in test mode before the repair");
+
+    fuse_repair(records, 50);
+    for (int j = 0; j < 4; j++) begin
+      psn_rtb_report::check_value(env.mon.scan_pulses[j], 0, $sformatf(
+                                  "pulses of scan node %0d during the repair", j));
+      psn_rtb_report::check_value(env.mon.scan_se_low[j], 0, $sformatf(
+                                  "cycles with o_se low at scan node %0d during the repair", j));
+    end
+    psn_rtb_report::check(env.probe.test_mode == 4'hF, "scan nodes in test mode after the repair");
+    check_host_idle(SRC_APB);
+
+    words.delete();
+    expected.delete();
+    for (int j = 0; j < 4; j++) begin
+      env.add_frame(words, psn_rtb_model::header(FRAME_READ, j, NREG_CTRL), 32'd0);
+      env.add_frame(words, psn_rtb_model::header(FRAME_READ, j, NREG_SLICE), 32'd0);
+      env.add_frame(words, psn_rtb_model::header(FRAME_READ, j, NREG_MODE), 32'd0);
+      env.add_frame(words, psn_rtb_model::header(FRAME_READ, j, NREG_STATUS), 32'd0);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_READ, j, NREG_CTRL), 32'd3);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_READ, j, NREG_SLICE), slice[j]);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_READ, j, NREG_MODE), mode[j]);
+      env.add_frame(expected, psn_rtb_model::header(FRAME_READ, j, NREG_STATUS), 32'd0);
+    end
+    env.apb_frames(words, returned);
+    compare_returns("scan node registers after the repair", returned, expected);
+  endtask
+
+  // A corrupted image in each way, then a good one that clears o_repair_fail
+  task automatic image_error(string name);
+    psn_rtb_record_t records[$];
+    psn_rtb_record_t parsed[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned kinds = name == "err_range" ? 4 : 1;
+    int unsigned wanted;
+    quiet_start();
+
+    for (int kind = 0; kind < kinds; kind++) begin
+      do env.random_image(image, records, 70); while (records.size() < 2);
+      case (name)
+        "err_magic": begin
+          image[0] ^= 32'd1 << $urandom_range(31, 0);
+          wanted = RERR_MAGIC;
+        end
+        "err_count": begin
+          image[1] = MAX_RECORDS + 1 + $urandom_range(200, 0);
+          wanted = RERR_COUNT;
+        end
+        "err_crc": begin
+          int unsigned word = $urandom_range(image.size() - 1, 2);
+          image[word] ^= 32'd1 << $urandom_range(31, 0);
+          wanted = RERR_CRC;
+        end
+        "err_order": begin
+          int unsigned first = $urandom_range(records.size() - 2, 0);
+          psn_rtb_record_t record = records[first];
+          records[first] = records[first+1];
+          records[first+1] = record;
+          psn_rtb_model::build_image(records, image);
+          wanted = RERR_ORDER;
+        end
+        "err_duplicate": begin
+          int unsigned first = $urandom_range(records.size() - 1, 0);
+          psn_rtb_record_t record = records[first];
+          record.value = $urandom_range(15, 0);
+          records.insert(first + 1, record);
+          psn_rtb_model::build_image(records, image);
+          wanted = RERR_DUPLICATE;
+        end
+        default: begin
+          int unsigned index = $urandom_range(records.size() - 1, 0);
+          int unsigned chain = records[index].chain;
+          bit [31:0] head = {22'd0, 6'(records[index].memory), 4'(chain)};
+          bit [31:0] value = records[index].value;
+          if (kind == 0) head[3:0] = $urandom_range(15, env.model.chains);
+          else if (kind == 1) head[9:4] = $urandom_range(63, env.model.memories[chain]);
+          else if (kind == 2) head[31:10] = 22'd1 << $urandom_range(21, 0);
+          else begin
+            // A memory with a register narrower than 32 bits
+            index = 0;
+            while (env.model.reg_bits[records[index].chain][records[index].memory] == 32)
+              index++;
+            head = {22'd0, 6'(records[index].memory), 4'(records[index].chain)};
+            value = records[index].value |
+                (32'd1 << env.model.reg_bits[records[index].chain][records[index].memory]);
+          end
+          image[2+2*index] = head;
+          image[3+2*index] = value;
+          psn_rtb_model::seal(image);
+          wanted = RERR_RANGE;
+        end
+      endcase
+      if (env.model.check_image(image, parsed) != wanted)
+        psn_rtb_report::setup_error($sformatf("%s image gives code %0d", name,
+                                              env.model.check_image(image, parsed)));
+      env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    end
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A fuse word without acknowledge, then a good run
+  task automatic err_timeout();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    longint unsigned access_cycle;
+    int unsigned timeout = $urandom_range(64, 16);
+    quiet_start();
+    env.apb.expect_read(HREG_FUSE_TIMEOUT, FUSE_TIMEOUT_RESET, 32'hFFFF, "FUSE_TIMEOUT reset value");
+    env.apb.write(HREG_FUSE_TIMEOUT, timeout, access_cycle);
+    env.apb.expect_read(HREG_FUSE_TIMEOUT, timeout, 32'hFFFF, "FUSE_TIMEOUT");
+    env.random_image(image, records, 50);
+    env.repair(RUN_FUSE, image, 1'b0, $urandom_range(image.size() - 1, 0), run);
+    env.fuse.timeout_word = -1;
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // Chip reset in the strap's repair load, then a node reset in a commanded one
+  task automatic reset_load();
+    psn_rtb_record_t first[$];
+    psn_rtb_record_t second[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    bit [31:0] image_second[$];
+    bit [MAX_CELLS-1:0] latches_first[2];
+    longint unsigned cut;
+    longint unsigned access_cycle;
+    longint unsigned last_event;
+    bit [31:0] status;
+    int unsigned polls = 0;
+
+    env.set_ring(2);
+    env.preset_chains();
+    env.random_image(image, first, 70);
+    env.fuse.load(image);
+    env.fuse.timeout_word = -1;
+    env.mon.clear();
+    env.chip_reset(1'b1);
+    env.after_reset();
+
+    // Chip reset inside the load of chain 1
+    while (env.mon.ring.size() == 0 && env.probe.cycle < env.reset_end + 3000) env.step();
+    psn_rtb_report::check(env.mon.ring.size() > 0, "no ENUM from the strap's repair");
+    if (env.mon.ring.size() == 0) return;
+    run = env.model.predict_repair(env.mon.ring[0].cycle, first);
+    cut = run.shifts[1][0].cycle + $urandom_range(run.shifts[1].size() - 1, 1);
+    env.wait_until(cut);
+    env.probe.rst_n = 1'b0;
+    env.step(4);
+    env.probe.rst_n = 1'b1;
+    env.reset_end = env.probe.cycle;
+    psn_rtb_report::info($sformatf("chip reset from cycle %0d", cut));
+    env.after_reset();
+    env.step(10);
+    env.compare_events(run, cut);
+    foreach (env.mon.updates[1][i])
+      psn_rtb_report::check(env.mon.updates[1][i] < cut, $sformatf(
+                            "repair node 5 updated in cycle %0d after the reset", env.mon.updates[1][i]));
+    foreach (env.mon.shifts[r]) begin
+      foreach (env.mon.shifts[r][i])
+        psn_rtb_report::check(env.mon.shifts[r][i].cycle < cut + 2, $sformatf(
+                              "repair node %0d shifted in cycle %0d, in reset", 4 + r,
+                              env.mon.shifts[r][i].cycle));
+    end
+    for (int r = 0; r < 2; r++) env.model.latches[r] = '0;
+    env.check_chains("after the chip reset", 1'b0);
+    env.mon.clear();
+    env.fuse.reads.delete();
+    env.repair(RUN_FUSE, image, 1'b1, -1, run);
+
+    // Node reset of repair node 5 inside its load
+    for (int r = 0; r < 2; r++) latches_first[r] = env.model.latches[r];
+    env.random_image(image_second, second, 70);
+    env.clear_irq();
+    env.mon.clear();
+    env.fuse.load(image_second);
+    env.apb.write(HREG_REPAIR_CMD, 32'd1, access_cycle);
+    env.check_fuse_reads(access_cycle, env.model.fuse_words(image_second), 1'b0, last_event);
+    while (env.mon.ring.size() == 0 && env.probe.cycle < last_event + 3000) env.step();
+    psn_rtb_report::check(env.mon.ring.size() > 0, "no ENUM from the commanded repair");
+    if (env.mon.ring.size() == 0) return;
+    run = env.model.predict_repair(env.mon.ring[0].cycle, second);
+    cut = run.shifts[1][0].cycle + $urandom_range(run.shifts[1].size() - 1, 1);
+    env.wait_until(cut);
+    env.probe.node_rst_n[5] = 1'b0;
+    env.step(4);
+    env.probe.node_rst_n[5] = 1'b1;
+    psn_rtb_report::info($sformatf("reset of node 5 from cycle %0d", cut));
+    do begin
+      env.apb.read(HREG_REPAIR_STATUS, status);
+      polls++;
+    end while (status[1:0] == REPAIR_RUNNING && polls < 500);
+    psn_rtb_report::check(status[1:0] != REPAIR_RUNNING, "repair still running after a node reset");
+    env.compare_events(run, cut);
+    foreach (env.mon.updates[1][i])
+      psn_rtb_report::check(env.mon.updates[1][i] < cut, $sformatf(
+                            "repair node 5 updated in cycle %0d after its reset", env.mon.updates[1][i]));
+    env.model.latches[1] = latches_first[1];
+    env.check_chains("after the node reset", 1'b0);
+
+    // Flush, then the same repair again
+    env.apb.write(HREG_CTRL, 32'd1 << HCTRL_FLUSH_BIT, access_cycle);
+    env.wait_flush();
+    env.repair(RUN_FUSE, image_second, 1'b0, -1, run);
+  endtask
+
+  // A LOAD from the tester pins, not paced, to repair node 4
+  task automatic unpaced();
+    psn_rtb_record_t records[$];
+    psn_rtb_word_t words[$];
+    psn_rtb_word_t closing[$];
+    psn_rtb_word_t expected[$];
+    psn_rtb_word_t admitted[$];
+    psn_rtb_shift_t shifts[$];
+    longint unsigned cycles[$];
+    longint unsigned closing_cycles[$];
+    bit [MAX_CELLS-1:0] cells;
+    int unsigned length = env.probe.chain_length[0];
+    int unsigned width = env.width;
+    int unsigned first_payload;
+    int unsigned payload;
+    bit [MAX_CELLS-1:0] bits;
+    bit [63:0] load;
+    bit [31:0] parts[$];
+    longint unsigned arrival;
+    quiet_start();
+    length = env.probe.chain_length[0];
+    if (env.repair_en) fuse_repair(records, 70);
+    env.mon.clear();
+
+    env.add_frame(words, psn_rtb_model::header(FRAME_ENUM, 0, 0), 32'd0);
+    env.add_frame(words, psn_rtb_model::header(FRAME_WRITE, 4, NREG_CTRL), 32'd3);
+    load = psn_rtb_model::load_header(4, 1'b1, 1'b0, 1, length);
+    env.model.split(load, 64, parts);
+    foreach (parts[i]) words.push_back('{0, i == 0, parts[i]});
+    first_payload = words.size();
+    for (int i = 0; i < MAX_CELLS; i += 32) bits[i+:32] = $urandom;
+    payload = (length + width - 1) / width;
+    for (int n = 0; n < payload; n++) words.push_back('{0, 1'b0, env.model.payload_word(bits, length, n)});
+    env.add_frame(words, psn_rtb_model::header(FRAME_READ, 4, NREG_STATUS), 32'd0);
+    env.add_frame(words, psn_rtb_model::header(FRAME_READ, 5, NREG_STATUS), 32'd0);
+    env.add_frame(closing, psn_rtb_model::header(FRAME_WRITE, 4, NREG_CTRL), 32'd0);
+    env.pins.send(words, cycles);
+    env.step(2 * width + 8);
+    env.pins.send(closing, closing_cycles);
+    env.step(env.model.latency + 20);
+
+    // Returns at the pins and admissions on the ring
+    foreach (closing[i]) begin
+      words.push_back(closing[i]);
+      cycles.push_back(closing_cycles[i]);
+    end
+    foreach (words[i]) begin
+      psn_rtb_word_t word = words[i];
+      word.cycle = cycles[i] + 2;
+      admitted.push_back(word);
+      word.cycle = cycles[i] + 3 + env.model.latency;
+      expected.push_back(word);
+    end
+    expected[width == 16 ? 2 : 1].data = env.model.node_count;
+    expected[width == 16 ? first_payload + payload + 2 : first_payload + payload + 1].data = 32'h80;
+    expected[width == 16 ? first_payload + payload + 6 : first_payload + payload + 3].data = 32'h0;
+    env.compare_words("ring from the pins", env.mon.ring, admitted);
+    env.compare_words("pin returns", env.mon.tp_out, expected);
+
+    // Only the first payload word shifts, and nothing updates
+    arrival = cycles[first_payload] + 2 + 2 * 4;
+    cells = env.model.cells[0];
+    for (int i = 0; i < width && i < length; i++) begin
+      shifts.push_back('{arrival + 1 + i, bits[length-1-i]});
+      cells = {cells[MAX_CELLS-2:0], bits[length-1-i]};
+    end
+    env.model.cells[0] = cells & env.length_mask(0);
+    env.compare_shifts("repair node 4", env.mon.shifts[0], shifts);
+    psn_rtb_report::check(env.mon.shifts[1].size() == 0, "repair node 5 shifted");
+    for (int r = 0; r < 2; r++) begin
+      psn_rtb_report::check(env.mon.updates[r].size() == 0, $sformatf(
+                            "repair node %0d updated after an overrun", 4 + r));
+      psn_rtb_report::check(env.mon.captures[r].size() == 0, $sformatf(
+                            "repair node %0d captured", 4 + r));
+    end
+    env.check_chains("after the unpaced load");
+    env.apb.expect_read(HREG_ERR, 32'd0, 32'hFF, "host ERR");
+  endtask
+
+  // Without the controller every command fails with code 11 and the strap does nothing
+  task automatic norepair();
+    psn_rtb_record_t records[$];
+    bit [31:0] image[$];
+    longint unsigned access_cycle;
+    env.set_ring(2);
+    env.preset_chains();
+    env.random_image(image, records, 50);
+    env.fuse.load(image);
+    env.mon.clear();
+    env.chip_reset(1'b1);
+    env.after_reset();
+    env.step(env.max_latency + 300);
+    psn_rtb_report::check_value(env.fuse.reads.size(), 0, "fuse reads with the strap high");
+    psn_rtb_report::check_value(env.mon.ring.size(), 0, "ring words with the strap high");
+    env.expect_status(REPAIR_IDLE, RERR_NONE, 0);
+
+    for (int command = 0; command < 3; command++) begin
+      env.clear_irq();
+      env.step(2);
+      env.mon.clear();
+      env.apb.write(HREG_REPAIR_CMD, 32'd1 << command, access_cycle);
+      env.step(30);
+      env.expect_status(REPAIR_FAILED, RERR_NOT_BUILT);
+      env.apb.expect_read(HREG_IRQ_STATUS, 32'h8, 32'hC, "IRQ_STATUS after a refused command");
+      psn_rtb_report::check(env.probe.repair_fail && env.probe.irq, "o_repair_fail and o_irq high");
+      psn_rtb_report::check(env.mon.irq_rise.size() == 1 && env.mon.irq_rise[0] > access_cycle &&
+                            env.mon.irq_rise[0] <= access_cycle + 8,
+                            $sformatf("o_irq should rise once within 8 cycles of the command in cycle %0d",
+                                      access_cycle));
+      psn_rtb_report::check_value(env.mon.ring.size(), 0, "ring words after a refused command");
+      psn_rtb_report::check_value(env.fuse.reads.size(), 0, "fuse reads after a refused command");
+    end
+    env.check_chains("after the refused commands");
+  endtask
+
+  // Map nodes that the ring does not hold as repair nodes
+  task automatic node_error(int unsigned shape, int unsigned code);
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    quiet_start(shape);
+    env.random_image(image, records, 50);
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run == null || run.error_code != code)
+      psn_rtb_report::setup_error($sformatf("ring shape %0d should fail with code %0d", shape, code));
+  endtask
+
+  // A readback of more than 126 nonzero registers leaves the buffer as it was
+  task automatic rb_overflow();
+    psn_rtb_prediction run;
+    bit [31:0] none[$];
+    quiet_start(2);
+    env.set_results(50);
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    env.set_results(0);
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    if (run == null || run.error_code != RERR_RB_OVERFLOW)
+      psn_rtb_report::setup_error("the second readback should overflow");
+  endtask
+
+endclass
