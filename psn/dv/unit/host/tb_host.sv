@@ -267,6 +267,17 @@ module tb_host;
   int unsigned popped_stream = 0;
   int unsigned discarded_stream = 0;
   int unsigned admitted_count[3];
+  longint last_admit[3] = '{-1, -1, -1};
+  longint first_admit[3] = '{-1, -1, -1};
+  longint admit_log_cycle[$];
+  source_e admit_log_src[$];
+
+  function automatic longint first_admit_after(source_e src, longint after);
+    foreach (admit_log_cycle[i]) begin
+      if (admit_log_src[i] == src && admit_log_cycle[i] > after) return admit_log_cycle[i];
+    end
+    return -1;
+  endfunction
 
   // Drop the expected returns that a flush or reset will discard
   function automatic void discard_from(longint first_cycle);
@@ -318,6 +329,10 @@ module tb_host;
         check(admitted_apb - popped_rx <= RX_DEPTH, "more APB words out than the RX FIFO holds");
       end
       admitted_count[entry.src]++;
+      last_admit[entry.src] = cycle;
+      if (first_admit[entry.src] < 0) first_admit[entry.src] = cycle;
+      admit_log_cycle.push_back(cycle);
+      admit_log_src.push_back(entry.src);
       entry.word = ring_transform(word);
       ring_line[entry.ring_cycle] = entry.word;
       ring_line_vld[entry.ring_cycle] = 1;
@@ -436,15 +451,21 @@ module tb_host;
   // gap, and the words taken before c, less those popped or discarded, are below 128.
   bit stream_checked = 0;
   bit flushing_expected = 0;
+  longint gap_start = -1;
   longint gap_end = -1;
+  int used_before = 0;
+  always @(posedge clk) begin
+    used_before = int'(taken_stream) - int'(popped_stream) - int'(discarded_stream);
+  end
+
   always @(negedge clk) begin
     if (stream_checked && rst_n) begin
-      automatic int used = int'(taken_stream) - int'(popped_stream) - int'(discarded_stream);
-      automatic bit expected = !flushing_expected && (cycle > gap_end) && (used < STREAM_RET_DEPTH);
-      // The take of this cycle counts from the next one
-      if (st_tvalid && st_tready) used = used - 1;
+      automatic
+      bit
+      expected = !flushing_expected && !(cycle > gap_start && cycle <= gap_end) &&
+          (used_before < STREAM_RET_DEPTH);
       check(st_tready == expected, $sformatf(
-            "tready %0d, expected %0d (used %0d)", st_tready, expected, used));
+            "tready %0d, expected %0d (used %0d)", st_tready, expected, used_before));
     end
   end
 
@@ -457,7 +478,10 @@ module tb_host;
       if (st_frame_index < 32 / W) st_header[st_frame_index*W+:W] = st_tdata;
       if (st_frame_index + 1 == 32 / W && st_header[3:0] inside {FRAME_CAPTURE, FRAME_RESET} &&
           ~^st_header && st_header[25:10] != 0)
-        gap_end = cycle + longint'(st_header[25:10]);
+      begin
+        gap_start = cycle;
+        gap_end   = cycle + longint'(st_header[25:10]);
+      end
       st_frame_index++;
     end
   end
@@ -544,16 +568,6 @@ module tb_host;
     end
   endtask
 
-  task automatic wait_until(ref bit condition, input int unsigned limit, input string what);
-    int unsigned count = 0;
-    while (!condition && count < limit) begin
-      @(posedge clk);
-      count++;
-    end
-    #1;
-    check(condition, what);
-  endtask
-
   task automatic wait_rx_level(int unsigned level);
     logic [31:0] value;
     for (int i = 0; i < 400; i++) begin
@@ -566,15 +580,24 @@ module tb_host;
   task automatic wait_stream_done();
     for (int i = 0; i < 20000; i++) begin
       if (stream_queue.size() == 0 && expect_stream.size() == 0) return;
-      @(posedge clk);
+      idle(1);
     end
-    #1;
     check(0, "stream traffic did not finish");
+  endtask
+
+  task automatic wait_stream_idle();
+    for (int i = 0; i < 20000; i++) begin
+      if (expect_stream.size() == 0) return;
+      idle(1);
+    end
+    check(0, "stream returns did not finish");
   endtask
 
   task automatic host_reset(int unsigned cycles);
     @(posedge clk);
     #1 rst_n = 1'b0;
+    // A word taken in the last cycle before the reset never reaches o_ring
+    stream_taken.delete(cycle - 1);
     discard_from(cycle);
     expect_apb = {};
     expect_stream = {};
@@ -586,6 +609,13 @@ module tb_host;
     popped_stream = 0;
     discarded_stream = 0;
     flushing_expected = 1;
+    pins_expected = 0;
+    stream_checked = 0;
+    stream_queue = {};
+    st_tvalid = 1'b0;
+    st_tuser = 1'b0;
+    st_tdata = '0;
+    pin_queue = {};
     repeat (cycles) begin
       @(negedge clk);
       check(!pready && !st_tready && !ring_out_vld && !sr_tvalid, "port active in reset");
@@ -593,6 +623,38 @@ module tb_host;
       #1;
     end
     rst_n = 1'b1;
+  endtask
+
+  // Last flushing cycle of a flush whose first cycle is first: MAX_LAT idle cycles on i_ring
+  function automatic longint flush_end(longint first);
+    longint last_end = first + MAX_LAT - 1;
+    foreach (ring_line[ring_cycle]) begin
+      if (ring_cycle >= first && ring_cycle + MAX_LAT > last_end) last_end = ring_cycle + MAX_LAT;
+    end
+    return last_end;
+  endfunction
+
+  // Pin words sent around the end of a flush: exactly those sent from the last flushing cycle on
+  // are admitted
+  task automatic probe_flush_end(longint last_flush);
+    int unsigned admitted_before = admitted_count[SRC_PINS];
+    int unsigned expected = 0;
+    while (cycle < last_flush - 4) idle(1);
+    for (int i = 0; i < 8; i++) pin_queue.push_back({1'b0, 16'(16'h7100 + i)});
+    wait (cycle == last_flush);
+    #1 flushing_expected = 0;
+    idle(2);
+    pins_expected = 1;
+    idle(10);
+    foreach (pin_sent[sent_cycle]) if (sent_cycle >= last_flush) expected++;
+    check(admitted_count[SRC_PINS] - admitted_before == expected && expected >= 4, $sformatf(
+          "pins admitted %0d words after the flush, expected %0d",
+          admitted_count[SRC_PINS] - admitted_before,
+          expected
+          ));
+    write_reg(HREG_ERR, 32'hFF);
+    idle(ring_lat + 4);
+    expect_pins = {};
   endtask
 
   // APB accesses of the stimulus
@@ -813,6 +875,132 @@ module tb_host;
       read_reg(HREG_FIFO_STATUS, value);
       if (value[7:0] != 0) read_rx(1);
     end
+
+    // Stream source with a slow sink, against the exact ready
+    write_reg(HREG_CTRL, SRC_STREAM);
+    idle(3);
+    expect_reg(HREG_STATUS, 32'h7, SRC_STREAM, "stream source active");
+    stream_checked  = 1;
+    sink_ready_pct  = 15;
+    stream_idle_pct = 20;
+    for (int i = 0; i < 8; i++) begin
+      automatic frame_t frame = load_frame(63, 20 + i * 9, 16 + i, i);
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+      frame = capture_frame(3 + i);
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+      frame = read_frame(i, 0);
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+    end
+    wait_stream_done();
+    expect_reg(HREG_ERR, 32'hFF, 32'h0, "no error from the stream");
+
+    // A long LOAD at one word per cycle with a fast sink
+    sink_ready_pct  = 100;
+    stream_idle_pct = 0;
+    begin
+      automatic frame_t frame = load_frame(63, 100, 32, 99);
+      automatic longint first_take;
+      automatic int unsigned taken_at_start = taken_stream;
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+      wait (taken_stream == taken_at_start + 1);
+      first_take = cycle;
+      wait_stream_done();
+      check(last_admit[SRC_STREAM] - first_take == longint'(frame.size()), $sformatf(
+            "LOAD of %0d words took %0d cycles", frame.size(), last_admit[SRC_STREAM] - first_take
+            ));
+    end
+
+    // Source change requested while a stream LOAD pauses, taking effect at its end
+    begin
+      automatic frame_t frame = load_frame(63, 30, 16, 5);
+      automatic frame_t next = write_frame(1, 2, 32'h55);
+      automatic longint last_stream;
+      stream_checked = 0;
+      for (int j = 0; j < 6; j++) stream_queue.push_back(frame[j]);
+      wait_stream_done();
+      write_reg(HREG_CTRL, SRC_APB);
+      push_tx(read_frame(2, 0));
+      idle(20);
+      expect_reg(HREG_STATUS, 32'h17, {27'd0, 1'b1, 1'b0, 1'b1, SRC_STREAM},
+                 "change pending while the LOAD pauses");
+      check(expect_apb.size() == 0, "APB word admitted into a paused LOAD");
+      for (int j = 6; j < frame.size(); j++) stream_queue.push_back(frame[j]);
+      foreach (next[j]) stream_queue.push_back(next[j]);
+      wait (stream_queue.size() == next.size());
+      idle(4);
+      last_stream = last_admit[SRC_STREAM];
+      check(!st_tready && stream_queue.size() == next.size(), "stream taken after the change");
+      idle(ring_lat + 8);
+      check(first_admit_after(SRC_APB, last_stream) == last_stream + 1, $sformatf(
+            "first APB word in %0d, LOAD ended in %0d",
+            first_admit_after(
+                SRC_APB, last_stream
+            ),
+            last_stream
+            ));
+      wait_stream_idle();
+      while (expect_apb.size() != 0) read_rx(1);
+      stream_queue = {};
+      st_tvalid = 1'b0;
+      idle(2);
+    end
+
+    // Flush command with stream words in the ring and a slow sink
+    write_reg(HREG_CTRL, SRC_STREAM);
+    sink_ready_pct = 30;
+    for (int i = 0; i < 4; i++) begin
+      automatic frame_t frame = load_frame(63, 60, 16, 40 + i);
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+    end
+    idle(40);
+    apb(1, HREG_CTRL, 32'h100 | SRC_STREAM, value, err, done_cycle, 4'hF, waits);
+    flush_cycle = done_cycle + 1;
+    flushing_expected = 1;
+    discard_from(flush_cycle);
+    // The word committed in the command's own cycle is seen on o_ring one cycle later
+    idle(1);
+    discard_from(flush_cycle);
+    expect_reg(HREG_STATUS, 32'h8, 32'h8, "FLUSHING after the command");
+    wait (cycle == flush_end(flush_cycle));
+    idle(1);
+    flushing_expected = 0;
+    expect_reg(HREG_STATUS, 32'h8, 32'h0, "flush not over");
+    wait_stream_done();
+    expect_reg(HREG_ERR, 32'hFF, 32'h0, "no error across the flush");
+
+    // Host reset with words in the ring, then a flush of the exact length
+    sink_ready_pct = 100;
+    for (int i = 0; i < 2; i++) begin
+      automatic frame_t frame = load_frame(63, 200, 16, 60 + i);
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+    end
+    idle(ring_lat + 30);
+    host_reset(3);
+    release_cycle = cycle;
+    probe_flush_end(flush_end(release_cycle + 2));
+
+    // ENUM result errors: more than 62 nodes, then a ring longer than MAX_RING_LATENCY
+    ring_nodes = 70;
+    begin
+      automatic frame_t frame = enum_frame();
+      foreach (frame[i]) pin_queue.push_back(frame[i]);
+    end
+    idle(ring_lat + 10);
+    expect_reg(HREG_ENUM, 32'h0001_FF3F, {15'd0, 1'b1, 8'(ring_lat), 2'd0, 6'd63},
+               "ENUM with too many nodes");
+    expect_reg(HREG_ERR, 32'hFF, 32'h02, "NODE_OVERFLOW");
+    write_reg(HREG_ERR, 32'hFF);
+    ring_nodes = 6;
+    ring_lat   = MAX_LAT + 5;
+    begin
+      automatic frame_t frame = enum_frame();
+      foreach (frame[i]) pin_queue.push_back(frame[i]);
+    end
+    idle(ring_lat + 10);
+    expect_reg(HREG_ENUM, 32'h0001_FF3F, {15'd0, 1'b1, 8'(ring_lat), 2'd0, 6'd6},
+               "ENUM of a long ring");
+    expect_reg(HREG_ERR, 32'hFF, 32'h04, "LATENCY_ERR");
+    check(expect_pins.size() == 0, "pin returns missing");
 
     $display("checks %0d, errors %0d", checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
