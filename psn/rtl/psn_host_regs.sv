@@ -160,6 +160,7 @@ module psn_host_regs
   logic window_nxt, window_r;
   logic [BUFFER_ADDR_W-1:0] word_nxt, word_r;
   logic waited_r;
+  logic strobe_bad_nxt, strobe_bad_r;
   logic window_wait;
 
   // Access
@@ -212,7 +213,8 @@ module psn_host_regs
       slot_nxt = (NUM_SLOTS'(1) << i_paddr[LOW_PAGE_BITS-1:2]) & SLOT_MAPPED;
     end
     window_nxt = apb_setup && window_page;
-    word_nxt   = i_paddr[BUFFER_ADDR_W+1:2];
+    strobe_bad_nxt = (i_pstrb != '1);
+    word_nxt = i_paddr[BUFFER_ADDR_W+1:2];
   end
 
   // Window reads wait one cycle for the buffer
@@ -221,7 +223,7 @@ module psn_host_regs
 
   // Access checks
   always_comb begin
-    strobe_bad = write_r && (i_pstrb != '1);
+    strobe_bad = write_r && strobe_bad_r;
     unmapped = (slot_r == '0) && !window_r;
     read_only_write = write_r && (((slot_r & SLOT_READ_ONLY) != '0) || window_r);
     tx_write = write_r && (slot_r[SLOT_TX_DATA] || slot_r[SLOT_TX_DATA_SOF]);
@@ -340,6 +342,7 @@ module psn_host_regs
       window_r <= 1'b0;
       word_r <= '0;
       waited_r <= 1'b0;
+      strobe_bad_r <= 1'b0;
       src_r <= '0;
       err_r <= '0;
       err_event_r <= 1'b0;
@@ -354,11 +357,12 @@ module psn_host_regs
     end else begin
       pready_r <= 1'b1;
       access_r <= access_nxt;
-      write_r  <= write_nxt;
-      slot_r   <= slot_nxt;
+      write_r <= write_nxt;
+      slot_r <= slot_nxt;
       window_r <= window_nxt;
-      word_r   <= word_nxt;
+      word_r <= word_nxt;
       waited_r <= window_wait;
+      strobe_bad_r <= strobe_bad_nxt;
       if (write_slot[SLOT_CTRL]) begin
         src_r <= i_pwdata[HCTRL_SRC_LSB+:2];
       end
