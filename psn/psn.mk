@@ -41,7 +41,8 @@ psn-lint-ring-%:
 
 # psn-lint-top-<module>-<PARAM>_<value>, or psn-lint-top-<module>- without a parameter
 psn-lint-top-%:
-	@top=$(firstword $(subst -, ,$*)); param=$(subst _,=,$(word 2,$(subst -, ,$*))); \
+	@top=$(firstword $(subst -, ,$*)); \
+	  param=$$(echo "$(word 2,$(subst -, ,$*))" | sed 's/_\([^_]*\)$$/=\1/'); \
 	  params=$${param:+-G$$param}; echo "lint $$top $$params" && \
 	  $(VERILATOR) --lint-only -Wall -f $(PSN_F) --top-module $$top $$params && \
 	  $(SLANG) -q -f $(PSN_F) --top $$top $$(echo $$params | sed 's/-G/-G /g') && \

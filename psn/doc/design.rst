@@ -62,7 +62,8 @@ side names):
      - The controller wants the ring; held until it is done
    * - ``i_ring_granted``
      - in
-     - The ring is the controller's, from the cycle after the change takes effect
+     - High in each cycle whose offered word is admitted in the next cycle: from the cycle in
+       which the change takes effect, except while the host flushes or a gap runs
    * - ``o_word_vld``, ``o_word_sof``, ``o_word_data``
      - out
      - Offered word, admitted in the next cycle while granted

@@ -569,20 +569,22 @@ the output pins, the stream return buffer, the RX FIFO or the repair controller.
 
 Sources, in the order of ``CTRL.SRC``: 0 tester pins, 1 stream, 2 APB TX FIFO. The repair
 controller is source 3 and takes the ring when it runs. The active source changes only at a frame
-end: in a cycle in which the active source has no open frame, a pending change takes effect, and
-the new source can be admitted from the next cycle. A source that pauses in mid-frame keeps the
+end. A pending change takes effect in the first cycle *g* in which no frame of the active source
+is open after the word on ``o_ring``. The old source takes nothing after *g*, ``STATUS`` shows the
+new source from *g* + 1, and the new source can be admitted from *g* + 1. A source that pauses in mid-frame keeps the
 ring, and its pause is idle cycles.
 
 Tester pins
   A valid word on ``i_tp`` in cycle *c* is registered at the edge and admitted in *c* + 2 if the
-  pins are the active source. Otherwise it is dropped and ``PIN_IGNORED`` is set. A pin return on
+  pins own the ring in *c* + 2 and the host is not flushing in *c* + 1. Otherwise it is dropped
+  and ``PIN_IGNORED`` is set. A pin return on
   ``i_ring`` in cycle *d* is on ``o_tp`` in *d* + 1. The host has no buffer on this path, so the
   tester must leave the gaps itself.
 
 Stream
   A word taken in cycle *c* (``i_st_tvalid`` and ``o_st_tready`` high) is admitted in *c* + 1.
-  ``o_st_tready`` is a register. It is high in cycle *c* exactly when the stream is the active
-  source, the host is not flushing, no gap is running in *c* + 1, and the words in flight for the
+  ``o_st_tready`` is a register. It is high in cycle *c* exactly when the stream owns the ring in
+  *c* + 1, the host is not flushing, no gap is running in *c* + 1, and the words in flight for the
   stream plus the words in the stream return buffer are below 128, counting a word taken in
   *c* - 1 as in flight.
 
@@ -596,7 +598,7 @@ Repair controller
   has the ring. Its returns are taken at full rate.
 
 Gaps
-  When the last header word of a CAPTURE or RESET with gap *G* is admitted in cycle *n*, nothing
+  When the last header word of a CAPTURE or RESET with a good header and gap *G* is admitted in cycle *n*, nothing
   is admitted in cycles *n* + 1 to *n* + *G* from any internal source. From the pins, a word that
   would be admitted in those cycles is still admitted and sets ``GAP_ERR``.
 
@@ -613,15 +615,17 @@ Flow control
   below its depth, so no return is ever dropped, and a long frame is admitted word by word.
 
 Flush
-  After a host reset, and after a ``CTRL.FLUSH`` command, the host admits nothing, discards every
+  After a host reset, and after a ``CTRL.FLUSH`` command, the host takes no word from any source
+  in a flushing cycle (from the cycle after the ``CTRL.FLUSH`` access), admits nothing, discards every
   returned word and clears its route FIFO and in-flight counts until it has seen
   ``MAX_RING_LATENCY`` consecutive cycles without a valid word on ``i_ring``. ``STATUS.FLUSHING``
-  is 1 meanwhile. A flush is needed after a node or stage alone was reset with words in the ring.
+  is 1 meanwhile. A ``CTRL.FLUSH`` written during a flush restarts the count, and one written
+  while the repair controller runs is ignored with ``o_pslverr``. A flush is needed after a node or stage alone was reset with words in the ring.
 
 ENUM result
   When the first word of an ENUM is admitted in cycle *n* and returns on ``i_ring`` in cycle *d*,
-  the ring latency is *d* - *n*. When the returned count word arrives, ``ENUM`` takes the node
-  count and the latency, ``ENUM_DONE`` is raised, ``NODE_OVERFLOW`` is set if the count is 63 and
+  the ring latency is *d* - *n*. In the cycle after the last bus word of the returned count word is
+  on ``i_ring``, ``ENUM`` takes the node count and the latency, ``ENUM_DONE`` is raised, ``NODE_OVERFLOW`` is set if the count is 63 and
   ``LATENCY_ERR`` if the latency is above ``MAX_RING_LATENCY``.
 
 Registers
@@ -681,7 +685,8 @@ to the TX FIFO when it is full, a read of the RX FIFO when it is empty, and a wr
    * - 0x024
      - ``IRQ_STATUS``
      - RW1C
-     - 0 ``ENUM_DONE``, 1 error (any ``ERR`` bit set), 2 ``REPAIR_DONE``, 3 ``REPAIR_ERR``
+     - 0 ``ENUM_DONE``, 1 error (set in the cycle after any ``ERR`` bit is set by its event),
+       2 ``REPAIR_DONE``, 3 ``REPAIR_ERR``
    * - 0x028
      - ``IRQ_ENABLE``
      - RW
@@ -711,14 +716,15 @@ to the TX FIFO when it is full, a read of the RX FIFO when it is empty, and a wr
      - RO
      - Word *i* of the fuse and readback buffer at 0x400 + 4 *i*
 
-An ``ERR`` bit set in the same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is set in the
-cycle after any ``ERR`` bit is set.
+An ``ERR`` bit set in the same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is an event of
+its own and can be cleared while ``ERR`` bits stay set.
 
 Repair controller
 -----------------
 
-Built with ``REPAIR_EN``. Without it, a write of ``REPAIR_CMD`` sets ``REPAIR_STATUS`` to failed
-with error code 11 and raises ``REPAIR_ERR``, and ``i_repair_auto`` is ignored.
+Built with ``REPAIR_EN``. Without it, a write of ``REPAIR_CMD``, whatever bits it writes, sets
+``REPAIR_STATUS`` to failed with error code 11, raises ``REPAIR_ERR`` and sets ``o_repair_fail``,
+and ``i_repair_auto`` is ignored.
 
 Repair map
 ~~~~~~~~~~
@@ -772,7 +778,7 @@ Checks and error codes
    * - 11
      - Repair controller not built
    * - 12
-     - Command while the controller runs, or with the host flushing
+     - Command while the controller runs
 
 The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
 record in order (range, duplicate, order), then the node checks. On any failure no chain is

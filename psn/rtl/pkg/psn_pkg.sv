@@ -1,6 +1,9 @@
 // Shared types and constants of the Passau scan network
 package psn_pkg;
 
+  // Every top imports the whole map of fields and codes, and each uses only its own part of it.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Frame types
   typedef enum logic [3:0] {
     FRAME_NONE    = 4'd0,
@@ -226,5 +229,7 @@ package psn_pkg;
   function automatic logic header_parity_ok(logic [63:0] header, logic is_load);
     return is_load ? ~^header : ~^header[31:0];
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
