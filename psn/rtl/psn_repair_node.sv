@@ -31,7 +31,6 @@ module psn_repair_node
   localparam int unsigned PKT_W = HDR_K_W;
   localparam int unsigned POS_W = HDR_P_W;
   localparam int unsigned PAY_BITS_W = $clog2(W + 1);
-  localparam int unsigned BIT_IDX_W = $clog2(W);
 
   // Cycle and bit counts of a recirculating load. K*P fits in PKT_W + POS_W bits, and one more
   // bit covers the word deadlines past its end.
