@@ -57,7 +57,7 @@ module psn_bus_stage #(
   ))));
 
   a_idle_is_zero :
-  assert property (@(posedge i_clk) !o_bus_vld |-> !o_bus_sof && o_bus_data == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !o_bus_vld |-> !o_bus_sof && o_bus_data == '0);
 
   a_idle_in_reset :
   assert property (@(posedge i_clk) !$past(rst_n) |-> !o_bus_vld);

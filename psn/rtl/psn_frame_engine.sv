@@ -384,7 +384,7 @@ module psn_frame_engine
   ));
 
   a_idle_is_zero :
-  assert property (@(posedge i_clk) !out_vld_r |-> !out_sof_r && out_data_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_vld_r |-> !out_sof_r && out_data_r == '0);
 
   a_mask_only_in_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_pay_vld |-> i_ins_mask == '0);

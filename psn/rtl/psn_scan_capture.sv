@@ -242,10 +242,9 @@ module psn_scan_capture
     // RESET stops a capture that runs
     if (reset_hdr && running) begin
       if (state_r inside {ST_SP_PRE, ST_SP_PULSE, ST_SP_POST}) begin
-        settle_nxt = i_settle;
-        step_nxt   = STEP_W'(i_settle) - STEP_W'(1);
-        state_nxt  = i_settle == '0 ? ST_IDLE : ST_SETTLE;
-        busy_nxt   = i_settle != '0;
+        step_nxt  = settle_steps;
+        state_nxt = no_settle ? ST_IDLE : ST_SETTLE;
+        busy_nxt  = !no_settle;
       end else begin
         state_nxt = ST_QUIET;
         busy_nxt  = 1'b1;

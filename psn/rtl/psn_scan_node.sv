@@ -48,6 +48,7 @@ module psn_scan_node
   logic pay_last;
   logic [PKT_W-1:0] pay_pkt;
   logic ahead_vld;
+  logic [PKT_W-1:0] ahead_pkt;
   logic [POS_W-1:0] ahead_pos;
   logic [W-1:0] ins_mask;
   logic [W-1:0] ins_data;
@@ -128,7 +129,7 @@ module psn_scan_node
       .o_pay_pkt   (pay_pkt),
       .o_pay_pos   (),
       .o_ahead_vld (ahead_vld),
-      .o_ahead_pkt (),
+      .o_ahead_pkt (ahead_pkt),
       .o_ahead_pos (ahead_pos),
       .i_ins_mask  (ins_mask),
       .i_ins_data  (ins_data),
@@ -233,6 +234,7 @@ module psn_scan_node
       .i_n_so             (n_so_r),
       .i_resp             (resp_r),
       .i_hdr_first        (hdr_first),
+      .i_hdr_k            (hdr_k),
       .i_hdr_p            (hdr_p),
       .o_cfg_ok           (load_cfg_ok),
       .i_load_take        (load_take),
@@ -241,6 +243,7 @@ module psn_scan_node
       .i_pay_last         (pay_last),
       .i_pay_pkt          (pay_pkt),
       .i_ahead_vld        (ahead_vld),
+      .i_ahead_pkt        (ahead_pkt),
       .i_ahead_pos        (ahead_pos),
       .i_bus_data         (i_bus_data),
       .o_ins_mask         (ins_mask),

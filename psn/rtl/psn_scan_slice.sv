@@ -22,6 +22,7 @@ module psn_scan_slice
 
     // LOAD header, in cycle h
     input  logic             i_hdr_first,
+    input  logic [PKT_W-1:0] i_hdr_k,
     input  logic [POS_W-1:0] i_hdr_p,
     output logic             o_cfg_ok,
     input  logic             i_load_take,
@@ -32,6 +33,7 @@ module psn_scan_slice
     input  logic             i_pay_last,
     input  logic [PKT_W-1:0] i_pay_pkt,
     input  logic             i_ahead_vld,
+    input  logic [PKT_W-1:0] i_ahead_pkt,
     input  logic [POS_W-1:0] i_ahead_pos,
     input  logic [    W-1:0] i_bus_data,
     output logic [    W-1:0] o_ins_mask,
@@ -117,6 +119,8 @@ module psn_scan_slice
   logic                      compare_r;
   logic                      unload_r;
   logic  [        POS_W-1:0] p_r;
+  logic  [        PKT_W-1:0] last_pkt_r;
+  logic                      nxt_in_load;
   logic  [    COUNT16_W-1:0] load_index_r;
   logic                      word_on;
 
@@ -223,8 +227,14 @@ module psn_scan_slice
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load_take) p_r <= i_hdr_p;
+    if (i_load_take) begin
+      p_r <= i_hdr_p;
+      last_pkt_r <= i_hdr_k - PKT_W'(1);
+    end
   end
+
+  // The padding of the last word holds no packet
+  assign nxt_in_load = !i_load_take && i_ahead_pkt < last_pkt_r;
 
   // Field positions, one word ahead. Word 0 starts a packet, so it holds no bit of the next one.
   always_comb begin
@@ -248,11 +258,11 @@ module psn_scan_slice
       for (int f = 0; f < FIELDS; f++) begin
         hit_cur_r[f] <= channel_hits(dist_cur[f], field_len[f]);
         end_cur_r[f] <= field_ends(dist_cur[f], field_len[f]);
-        hit_nxt_r[f] <= i_load_take ? '0 : channel_hits(dist_nxt[f], field_len[f]);
-        end_nxt_r[f] <= !i_load_take && field_ends(dist_nxt[f], field_len[f]);
+        hit_nxt_r[f] <= nxt_in_load ? channel_hits(dist_nxt[f], field_len[f]) : '0;
+        end_nxt_r[f] <= nxt_in_load && field_ends(dist_nxt[f], field_len[f]);
       end
       ins_cur_r <= i_resp == RESP_UNLOAD ? bit_hits(dist_cur[F_EX], i_n_so) : '0;
-      ins_nxt_r <= i_resp == RESP_UNLOAD && !i_load_take ? bit_hits(dist_nxt[F_EX], i_n_so) : '0;
+      ins_nxt_r <= i_resp == RESP_UNLOAD && nxt_in_load ? bit_hits(dist_nxt[F_EX], i_n_so) : '0;
     end
   end
 
