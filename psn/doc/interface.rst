@@ -94,7 +94,7 @@ Header fields:
      - 1 ENUM, 2 WRITE, 3 READ, 4 LOAD, 5 CAPTURE, 6 RESET; every other value is unknown
    * - 9:4
      - ``ADDR``
-     - Node address, 63 is broadcast. ENUM ignores it.
+     - Node address, 63 is broadcast. ENUM, CAPTURE and RESET ignore it.
    * - 17:10
      - ``REG``
      - WRITE and READ: register index
@@ -170,7 +170,7 @@ Frame types
 ENUM
   Each node takes the count *c* in bits 5:0 of the count word. If *c* is 61 or less, the node
   takes *c* as its address and writes *c* + 1 into those bits. If *c* is 62 or more, the node
-  takes no address and writes 63. The host reads the node count from the returned word, so 63
+  takes no address, drops any earlier address, and writes 63. The host reads the node count from the returned word, so 63
   means more than 62 nodes. The other bits of the count word pass unchanged. The node's address
   is valid from the cycle after the count word passes it. Before its first ENUM, and after a
   reset, a node has no address and answers only broadcast frames.
@@ -276,7 +276,9 @@ Repair node only:
      - 0 capture pulse, 1 update pulse; each written 1 gives one pulse
 
 Every register resets to 0. A status bit is set by its event and cleared by writing 1 to it; if
-both happen in one cycle, the bit stays set. Every WRITE reaches the registers, in or out of test
+both happen in one cycle, the bit stays set. ``TRUNC`` and ``CAP_OVERRUN`` are set at the end of
+the cycle of the ``sof`` that causes them, ``HDR_ERR``, ``CFG_ERR`` and ``BUSY_ERR`` at the end of
+the header's last cycle, and ``CAP_TIMEOUT`` at the end of cycle *T*. Every WRITE reaches the registers, in or out of test
 mode.
 
 Scan node
@@ -297,7 +299,7 @@ Core ports
      - out
      - ``N_CH``
      - 0
-     - Chain scan-ins, registered
+     - Chain scan-ins, registered; channels at and above ``N_SI`` are 0
    * - ``i_so``
      - in
      - ``N_CH``
@@ -342,13 +344,14 @@ cycle. The synchronized acknowledge ``ack_s`` in cycle *n* is ``i_cap_ack`` of c
 Test mode entry and exit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A WRITE to ``CTRL`` that sets ``TEST_MODE`` and ends in cycle *w* gives ``o_test_mode`` high and
+A WRITE to ``CTRL`` that changes ``TEST_MODE`` from 0 to 1 and ends in cycle *w* gives ``o_test_mode`` high and
 ``o_clk_en`` low from *w* + 1, and ``o_clk_sel_func`` low and ``o_se`` high from *w* + 2. A WRITE
-that clears it gives ``o_test_mode`` low, ``o_se`` low and ``o_clk_en`` low from *w* + 1,
+that changes it from 1 to 0 gives ``o_test_mode`` low, ``o_se`` low and ``o_clk_en`` low from *w* + 1,
 ``o_clk_sel_func`` high from *w* + 2 and ``o_clk_en`` high from *w* + 6. The clock select thus
 changes only while the gate is closed, and the gate opens four cycles after it, which covers
-the switch of the glitch-free mux. A LOAD or CAPTURE whose header ends in cycles *w* + 1 to
-*w* + 6 + *S* is ignored with ``BUSY_ERR``. A node in reset drives the functional values.
+the switch of the glitch-free mux. After either change, a LOAD for the node or a CAPTURE whose header ends in cycles *w* + 1 to
+*w* + 6 + *S*, with *S* as it is in cycle *w*, is ignored with ``BUSY_ERR``. A node drives the
+functional values from the cycle after ``i_rst_n`` is first low.
 
 LOAD
 ~~~~
@@ -357,7 +360,10 @@ A scan node takes part in a LOAD when it is in test mode, enabled, idle (no capt
 not busy), and the LOAD is broadcast or addressed to it. Let *h* be the cycle in which the last
 header word is on the node's input. The node's slice of each packet is *S_L* = ``N_SI`` + *R*
 bits from bit *O*, where *R* is 2 ``N_SO`` in compare mode, ``N_SO`` in unload mode and 0 with
-responses off. The node refuses the LOAD with ``CFG_ERR`` and ignores it when any of these holds:
+responses off. At a LOAD or CAPTURE header the node checks, in this order: the test-mode window
+(``BUSY_ERR``), test mode and enable (ignored silently when off), a running capture (ignored),
+busy (``BUSY_ERR``), then its configuration. The node refuses the LOAD with ``CFG_ERR`` and
+ignores it when any of these holds:
 
 * ``N_SI`` is 0 or above ``N_CH``, or ``N_SO`` is above ``N_CH``
 * ``RESP`` is 3
@@ -378,7 +384,9 @@ The response of packet *k* is ``i_so`` as it is in cycle *t_k* + 1, the chain en
 *k* (for the first packet after a capture, the captured values).
 
 Compare mode
-  The node compares in cycle *t_k* + 3, and the result is readable from *t_k* + 4. A packet
+  The node compares in cycle *t_k* + 3, or in the cycle after the word that holds packet *k*'s
+  last care bit if that is later (idle cycles can delay it), and the result is readable from the
+  next cycle. A packet
   fails when a cared bit differs from its expected value. A failing packet sets ``FAIL``,
   increments ``FAIL_COUNT`` (saturating) and, if ``FAIL`` was clear, writes ``FIRST_FAIL`` with
   the load index and *k*. A care bit of 0 masks the bit, so an X on that chain is never seen.
@@ -391,7 +399,8 @@ Unload mode
 
 Load index
   A LOAD with ``FIRST`` that the node takes part in sets ``LOAD_INDEX`` to 0, and every other one
-  increments it, saturating at 65,535. ``LAST`` has no effect in the node.
+  increments it, saturating at 65,535. The new value is readable from *h* + 1. ``LAST`` has no
+  effect in the node.
 
 Truncation
   A ``sof`` before the LOAD's last word ends the load and sets ``TRUNC``. A packet whose last
@@ -423,10 +432,12 @@ Handshake (``CAP_HS``)
 Timeout
   If no *a* has come by cycle *T* = *h* + *G* - *S*, the node sets ``CAP_TIMEOUT`` and
   ``o_cap_req`` and ``o_clk_en`` are 0 from *T* + 1. The node is busy from then on. It waits for
-  the first cycle *b* of *T* + 1 or later that ends four consecutive cycles with ``ack_s`` low,
+  the first cycle *b* of *T* + 1 or later such that ``ack_s`` is low in cycles *b* - 3 to *b*,
   then ``o_clk_sel_func`` is 0 from *b* + 1, ``o_se`` is 1 from *b* + 5, and the node is idle
   again from *b* + 5 + *S*. The core's controller may still pulse until it drops its
-  acknowledge, and that is why scan enable stays at its capture value until then.
+  acknowledge, and that is why scan enable stays at its capture value until then. A ``sof``
+  during this wait sets no ``CAP_OVERRUN``, and a RESET during it changes nothing. The *S* of a
+  capture is the one taken at its start.
 
 A ``sof`` that reaches the node while a capture procedure runs sets ``CAP_OVERRUN``. A LOAD or
 CAPTURE that starts then is ignored; other frames are served, and a RESET stops the capture.
@@ -438,7 +449,8 @@ Let *r* be the cycle in which the RESET header's last word is on the node's inpu
 progress was already cut by the RESET's ``sof`` (so ``TRUNC`` is set). A single-pulse capture
 whose pulse has not come gets none. ``o_se`` is 1 from *r* + 1 (if it was 0), and the node is
 idle from *r* + 1 + *S*. A handshake capture drops ``o_cap_req`` and ``o_clk_en`` from *r* + 1
-and then waits, busy, exactly as after a timeout (with *r* in place of *T*). A RESET to an idle
+and then waits, busy, exactly as after a timeout (with *r* in place of *T*). This holds at any
+point of a handshake capture, also after *b*. A RESET to an idle
 node changes nothing. A LOAD or CAPTURE that starts while the node is busy is ignored with
 ``BUSY_ERR``.
 
