@@ -26,7 +26,7 @@ PSN_LINT_CHECKS := $(addprefix psn-lint-ring-,$(PSN_BUILDS)) \
 
 psn-lint:
 	@mkdir -p $(RESULTS_DIR); rm -f $(RESULTS_DIR)/psn-lint.txt; touch $(RESULTS_DIR)/psn-lint.txt
-	@$(MAKE) $(PARALLEL) -k $(addprefix record-psn-lint-,$(PSN_LINT_CHECKS)) || true
+	@$(MAKE) $(PARALLEL) -k $(addprefix record-,$(PSN_LINT_CHECKS)) || true
 	$(call summarize,$(RESULTS_DIR)/psn-lint.txt,$(PSN_LINT_CHECKS),psn-lint)
 
 record-psn-lint-%:

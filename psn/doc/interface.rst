@@ -473,16 +473,20 @@ Load
   The node takes part in a LOAD addressed to it while in test mode and enabled. Payload word *n*
   on the node's input in cycle *t_n* is shifted in during cycles *t_n* + 1 to *t_n* + *m_n*, one
   bit per cycle from bit 0, where *m_n* is the number of payload bits in the word. A payload word
-  that comes before *t_(n-1)* + ``W`` sets ``SHIFT_OVERRUN`` and is not shifted. With
+  that comes less than ``W`` cycles after the node's previous payload word (whether or not that
+  word was shifted, and for a first word, the last word of the node's previous LOAD), or while a
+  recirculating shift runs, sets ``SHIFT_OVERRUN`` and is not shifted. With
   ``UPDATE``, the cycle after the last shift is an update pulse, unless the load had an overrun
   or was truncated.
 
 Recirculating load (``RECIRC``)
   The node shifts for *K* *P* cycles from *h* + 1, with ``o_rep_si`` equal to ``i_rep_so`` in the
   same cycle, so the chain ends as it began. Bit *i* of payload word *n* is overwritten with
-  ``i_rep_so`` of cycle *h* + 1 + *n* ``W`` + *i*, the value shifted out by that shift. Payload
-  word *n* must reach the node in cycle *h* + 1 + (*n* + 1) ``W`` or later; an earlier one sets
-  ``SHIFT_OVERRUN`` and passes unchanged.
+  ``i_rep_so`` of cycle *h* + 1 + *n* ``W`` + *i*, the value shifted out by that shift. The node
+  keeps two words of shifted-out bits, so payload word *n* must reach the node in cycles
+  *h* + 1 + (*n* + 1) ``W`` to *h* + 1 + (*n* + 2) ``W``, or later if bit (*n* + 2) ``W`` is never
+  shifted. Any other word sets ``SHIFT_OVERRUN`` and passes unchanged. A recirculating LOAD whose
+  header ends while the node still shifts for an earlier LOAD is ignored with ``SHIFT_OVERRUN``.
 
 Commands
   A WRITE to ``RCMD`` that ends in cycle *w* gives a capture or update pulse in cycle *w* + 1.
@@ -494,12 +498,16 @@ Test clock cell
 ---------------
 
 ``psn_test_clock_cell`` sits at each scanned core's clock root. Ports: ``i_clk``, ``i_func_clk``
-(the core's functional clock as its own clock controller gates it), ``i_rst_n``,
+(the core's functional clock, which must run freely while the select changes), ``i_rst_n``
+(held low for at least two falling edges of ``i_func_clk``),
 ``i_sel_func``, ``i_clk_en`` and ``o_core_clk``. A glitch-free mux selects ``i_func_clk`` when
 ``i_sel_func`` is 1 and ``i_clk`` otherwise. Each side of the mux enables its clock through two
 flops on that clock's falling edge, and a side is enabled only after the other side's enable
 has dropped, so the output never carries a pulse shorter than the shorter of the two clocks'
-high phases. The mux output passes through the clock gate (``pl_lbist_clk_gate``) with
+high phases. The ``i_clk`` side grants the functional side by a four-phase handshake, so a select
+that changes back in mid-switch never enables both sides. A switch takes up to two functional
+periods and four ``i_clk`` cycles, so ``MUX_SETTLE`` covers functional clocks of 200 MHz and
+faster. The mux output passes through the clock gate (``pl_lbist_clk_gate``) with
 ``i_clk_en``. In reset, the mux selects ``i_func_clk``. The cell asserts that every high and low
 phase of ``o_core_clk`` lasts at least as long as the shorter high phase of its two clocks.
 
@@ -826,7 +834,9 @@ word in the cycle after the previous frame's last word. A step that waits for a 
 three cycles after the cycle in which the awaited frame's last word is on ``i_ring``: its next
 word is admitted then.
 The LOAD payload is paced: with the header's last word admitted in cycle *H*, payload word *n* is
-admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD follows its last word. The image of a chain sets each memory with a record
+admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD is admitted from cycle
+*H* + 1 + (*N* + 1) ``W``, where *N* is its number of payload words, so that the node's last
+shifts and its update pulse come while it is still in test mode. The image of a chain sets each memory with a record
 to the record's value and every other memory to 0. When the last step ends, the state is done,
 ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised, and the ring goes back to ``CTRL.SRC``.
 
@@ -874,8 +884,9 @@ latency is 12. Its parameters are ``W``, ``REPAIR_EN``, ``MAX_RING_LATENCY``, ``
 ``N_CH`` 1 after the repair nodes, each with a stage, default 0). The extra nodes' core inputs are
 tied to 0 inside the ring. Together they make long rings and rings of more than 62 nodes.
 
-Its ports are the host's ports, every one under the same name, and the core ports of the six
-nodes as arrays:
+Its ports are the host's ports, every one under the same name except ``i_ring_*``, which the
+ring closes (``o_ring_*`` show the words the host admits), and the core ports of the six nodes as
+arrays:
 
 .. list-table::
    :header-rows: 1
