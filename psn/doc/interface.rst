@@ -505,9 +505,9 @@ Test clock cell
 flops on that clock's falling edge, and a side is enabled only after the other side's enable
 has dropped, so the output never carries a pulse shorter than the shorter of the two clocks'
 high phases. The ``i_clk`` side grants the functional side by a four-phase handshake, so a select
-that changes back in mid-switch never enables both sides. A switch takes up to two functional
-periods and four ``i_clk`` cycles, so ``MUX_SETTLE`` covers functional clocks of 200 MHz and
-faster. The mux output passes through the clock gate (``pl_lbist_clk_gate``) with
+that changes back in mid-switch never enables both sides. A switch takes up to about two functional
+periods and four ``i_clk`` cycles, which the scan node's four cycles of ``MUX_SETTLE`` do not cover
+for every functional clock (see the known issues). The mux output passes through the clock gate (``pl_lbist_clk_gate``) with
 ``i_clk_en``. In reset, the mux selects ``i_func_clk``. The cell asserts that every high and low
 phase of ``o_core_clk`` lasts at least as long as the shorter high phase of its two clocks.
 
