@@ -69,6 +69,9 @@ class psn_rtb_apb;
     end
     rdata = vif.prdata;
     slverr = vif.pslverr;
+    psn_rtb_report::check(waits == (!write && addr >= HREG_RB_WINDOW ? 1 : 0), $sformatf(
+                          "APB %s of 0x%03h took %0d wait cycles", write ? "write" : "read", addr,
+                          waits));
     next_cycle();
     idle_bus();
   endtask

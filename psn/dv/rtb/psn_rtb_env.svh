@@ -293,21 +293,25 @@ class psn_rtb_env;
   endtask
 
   task automatic check_failure(int unsigned code, longint unsigned after, int unsigned bound,
-                               bit [MAX_CELLS-1:0] latches_before[2]);
+                               bit [MAX_CELLS-1:0] latches_before[2], bit fail_before);
     longint unsigned limit = after + bound;
-    while (mon.fail_rise.size() == 0 && probe.cycle < limit + 4) step();
+    while (mon.irq_rise.size() == 0 && probe.cycle < limit + 4) step();
     step(8);
-    psn_rtb_report::check(mon.fail_rise.size() == 1, $sformatf(
-                          "o_repair_fail rose %0d times, expected once within %0d cycles of %0d",
-                          mon.fail_rise.size(), bound, after));
-    if (mon.fail_rise.size() > 0) begin
-      psn_rtb_report::check(mon.fail_rise[0] > after && mon.fail_rise[0] <= limit, $sformatf(
-                            "o_repair_fail rose in cycle %0d, expected %0d to %0d",
-                            mon.fail_rise[0], after + 1, limit));
-      psn_rtb_report::info($sformatf("run failed %0d cycles after cycle %0d",
-                                     mon.fail_rise[0] - after, after));
-      psn_rtb_report::check(mon.irq_rise.size() == 1 && mon.irq_rise[0] == mon.fail_rise[0] + 1,
-                            $sformatf("o_irq should rise once, in cycle %0d", mon.fail_rise[0] + 1));
+    psn_rtb_report::check(mon.irq_rise.size() == 1, $sformatf(
+                          "o_irq rose %0d times, expected once within %0d cycles of %0d",
+                          mon.irq_rise.size(), bound, after));
+    if (mon.irq_rise.size() > 0) begin
+      longint unsigned failed = mon.irq_rise[0] - 1;
+      psn_rtb_report::check(failed > after && failed <= limit, $sformatf(
+                            "run failed in cycle %0d, expected %0d to %0d", failed, after + 1,
+                            limit));
+      psn_rtb_report::info($sformatf("run failed %0d cycles after cycle %0d", failed - after,
+                                     after));
+      if (fail_before)
+        psn_rtb_report::check(mon.fail_rise.size() == 0 && mon.fail_fall.size() == 0,
+                              "o_repair_fail changed between two failed runs");
+      else
+        compare_cycles("o_repair_fail rise", mon.fail_rise, '{failed});
     end
     expect_status(REPAIR_FAILED, code);
     apb.expect_read(HREG_IRQ_STATUS, 32'h8, 32'hC, "IRQ_STATUS after a failed run");
@@ -380,7 +384,7 @@ class psn_rtb_env;
         last_event += timeout[15:0] - 1;
       end
       check_failure(code, last_event, failure_bound + (kind == RUN_FUSE ? 8 * words : 0),
-                    latches_before);
+                    latches_before, fail_before);
       psn_rtb_report::check(mon.ring.size() == 0, $sformatf(
                             "%0d ring words sent by a run whose image failed", mon.ring.size()));
       if (kind == RUN_FUSE) begin
@@ -408,7 +412,7 @@ class psn_rtb_env;
 
     // Node check failures send ENUM and the READs only
     if (run.error_code == RERR_MISSING_NODE || run.error_code == RERR_NOT_REPAIR) begin
-      check_failure(run.error_code, run.last_return_cycle, failure_bound, latches_before);
+      check_failure(run.error_code, run.last_return_cycle, failure_bound, latches_before, fail_before);
       compare_words("ring", mon.ring, run.words);
       for (int r = 0; r < 2; r++)
         psn_rtb_report::check(mon.shifts[r].size() == 0, $sformatf(
@@ -444,7 +448,7 @@ class psn_rtb_env;
 
     if (run.error_code == RERR_RB_OVERFLOW) begin
       check_failure(RERR_RB_OVERFLOW, enum_cycle, run.last_word_cycle - enum_cycle + 1200,
-                    latches_before);
+                    latches_before, fail_before);
       step(model.latency + 40);
       compare_words("ring", mon.ring, run.words, 1'b1);
     end else begin
@@ -505,13 +509,14 @@ class psn_rtb_env;
         polls++;
       end while (level[7:0] < batch && polls < 100);
       psn_rtb_report::check_value(level[7:0], batch, "RX FIFO level");
-      for (int i = 0; i < batch && i < level[7:0]; i++) begin
+      for (int i = 0; i < batch && i < int'(level[7:0]); i++) begin
         psn_rtb_word_t word;
+        bit [31:0] head;
         bit [31:0] data;
-        apb.read(HREG_FIFO_STATUS, level);
+        apb.read(HREG_FIFO_STATUS, head);
         apb.read(HREG_RX_DATA, data);
         word.cycle = 0;
-        word.sof = level[8];
+        word.sof = head[8];
         word.data = width == 32 ? data : {16'd0, data[15:0]};
         returned.push_back(word);
       end

@@ -39,6 +39,7 @@ class psn_rtb_model;
 
   int unsigned width;
   int unsigned latency;
+
   int unsigned node_count;
   bit [31:0] node_id[$];
 
@@ -311,7 +312,7 @@ class psn_rtb_model;
       word.data = recirc ? 32'd0 : payload_word(image, length, n);
       run.words.push_back(word);
     end
-    cycle = run.words[$].cycle + 1;
+    cycle = last_header + 1 + (payload + 1) * width;
 
     // Node side
     if (recirc) begin
@@ -354,7 +355,7 @@ class psn_rtb_model;
       latches[repair_port(node)] = image;
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle + 1;
+    run.end_cycle = run.last_word_cycle;
     return run;
   endfunction
 
@@ -379,7 +380,7 @@ class psn_rtb_model;
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd0);
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle + 1;
+    run.end_cycle = run.last_word_cycle;
 
     readback_records(records);
     if (records.size() > MAX_RECORDS) begin

@@ -6,6 +6,7 @@ class psn_rtb_monitor;
   int unsigned width;
 
   psn_rtb_word_t ring[$];
+  psn_rtb_word_t ret[$];
   psn_rtb_word_t tp_out[$];
   psn_rtb_shift_t shifts[2][$];
   longint unsigned updates[2][$];
@@ -26,6 +27,7 @@ class psn_rtb_monitor;
 
   function void clear();
     ring.delete();
+    ret.delete();
     tp_out.delete();
     for (int r = 0; r < 2; r++) begin
       shifts[r].delete();
@@ -56,6 +58,7 @@ class psn_rtb_monitor;
   function void sample();
     longint unsigned cycle = probe.cycle;
     if (probe.ring_vld) ring.push_back('{cycle, probe.ring_sof, bus_data(probe.ring_data)});
+    if (probe.ret_vld) ret.push_back('{cycle, probe.ret_sof, bus_data(probe.ret_data)});
     if (probe.tp_out_vld)
       tp_out.push_back('{cycle, probe.tp_out_sof, bus_data(probe.tp_out_data)});
     for (int r = 0; r < 2; r++) begin

@@ -22,6 +22,7 @@ module psn_rtb_top
 
   logic [W-1:0] tp_out_data;
   logic [W-1:0] ring_data;
+  logic [W-1:0] ret_data;
   logic [1:0] rep_so;
 
   // Scan node cores are tied off; the repair chains are modelled
@@ -122,6 +123,9 @@ module psn_rtb_top
         .o_ring_vld(probe.ring_vld),
         .o_ring_sof(probe.ring_sof),
         .o_ring_data(ring_data),
+        .o_ret_vld(probe.ret_vld),
+        .o_ret_sof(probe.ret_sof),
+        .o_ret_data(ret_data),
         .o_se(probe.se),
         .o_clk_en(probe.clk_en),
         .o_test_mode(probe.test_mode),
@@ -136,6 +140,7 @@ module psn_rtb_top
 
   assign probe.tp_out_data = 32'(tp_out_data);
   assign probe.ring_data = 32'(ring_data);
+  assign probe.ret_data = 32'(ret_data);
 
   for (genvar r = 0; r < 2; r++) begin : g_chain
     psn_rtb_repair_chain #(
@@ -155,6 +160,14 @@ module psn_rtb_top
         .o_cells(probe.cells[r]),
         .o_latches(probe.latches[r])
     );
+  end
+
+  // The parts' own reset assertions look at registers that are still random in the first
+  // cycles from time zero, so they are held off until the first reset has taken hold
+  initial begin
+    $assertoff;
+    #(CLK_PERIOD * 3);
+    $asserton;
   end
 
   initial begin

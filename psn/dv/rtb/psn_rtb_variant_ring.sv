@@ -35,6 +35,9 @@ module psn_rtb_variant_ring
     output logic             o_ring_vld,
     output logic             o_ring_sof,
     output logic [W-1:0]     o_ring_data,
+    output logic             o_ret_vld,
+    output logic             o_ret_sof,
+    output logic [W-1:0]     o_ret_data,
     output logic [3:0]       o_se,
     output logic [3:0]       o_clk_en,
     output logic [3:0]       o_test_mode,
@@ -197,6 +200,10 @@ module psn_rtb_variant_ring
         .o_bus_data(stage_data[j])
     );
   end
+
+  assign o_ret_vld = ret_vld;
+  assign o_ret_sof = ret_sof;
+  assign o_ret_data = ret_data;
 
   assign o_se = scan_se[3:0];
   assign o_clk_en = scan_clk_en[3:0];
