@@ -45,10 +45,16 @@ Build parameters
      - 1
      - host
      - The repair controller is built
+   * - ``MUX_SETTLE``
+     - 12
+     - scan node
+     - Cycles the node keeps the clock select stable after changing it, at least
+       4 + 2 ceil(*T_func* / *T_clk*) for the slowest functional clock of its core (the default
+       covers 100 MHz)
    * - ``MAX_RING_LATENCY``
      - 96
      - host
-     - Longest ring the host supports, in cycles
+     - Longest ring the host supports, in cycles, 12 to 125
    * - ``NUM_NODES``, ``NUM_STAGES``
      - 
      - ring
@@ -171,8 +177,8 @@ ENUM
   Each node takes the count *c* in bits 5:0 of the count word. If *c* is 61 or less, the node
   takes *c* as its address and writes *c* + 1 into those bits. If *c* is 62 or more, the node
   takes no address, drops any earlier address, and writes 63. The host reads the node count from the returned word, so 63
-  means more than 62 nodes. The other bits of the count word pass unchanged. The node's address
-  is valid from the cycle after the count word passes it. Before its first ENUM, and after a
+  means more than 62 nodes. The other bits of the count word pass unchanged. The node takes its
+  address when the first word of the count word passes it, and it is valid from the next cycle. Before its first ENUM, and after a
   reset, a node has no address and answers only broadcast frames.
 
 WRITE
@@ -314,7 +320,7 @@ Core ports
      - out
      - 1
      - 1
-     - Clock-gate enable of the test clock cell, registered
+     - Enable of the test clock cell's ``i_clk`` gate, registered
    * - ``o_clk_sel_func``
      - out
      - 1
@@ -344,14 +350,15 @@ cycle. The synchronized acknowledge ``ack_s`` in cycle *n* is ``i_cap_ack`` of c
 Test mode entry and exit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A WRITE to ``CTRL`` that changes ``TEST_MODE`` from 0 to 1 and ends in cycle *w* gives ``o_test_mode`` high and
-``o_clk_en`` low from *w* + 1, and ``o_clk_sel_func`` low and ``o_se`` high from *w* + 2. A WRITE
-that changes it from 1 to 0 gives ``o_test_mode`` low, ``o_se`` low and ``o_clk_en`` low from *w* + 1,
-``o_clk_sel_func`` high from *w* + 2 and ``o_clk_en`` high from *w* + 6. The clock select thus
-changes only while the gate is closed, and the gate opens four cycles after it, which covers
-the switch of the glitch-free mux. After either change, a LOAD for the node or a CAPTURE whose header ends in cycles *w* + 1 to
-*w* + 6 + *S*, with *S* as it is in cycle *w*, is ignored with ``BUSY_ERR``. A node drives the
-functional values from the cycle after ``i_rst_n`` is first low.
+A WRITE to ``CTRL`` that changes ``TEST_MODE`` from 0 to 1 and ends in cycle *w* gives
+``o_test_mode`` high and ``o_clk_en`` low from *w* + 1, and ``o_clk_sel_func`` low and ``o_se``
+high from *w* + 2. A WRITE that changes it from 1 to 0 gives ``o_test_mode`` low, ``o_se`` low and
+``o_clk_en`` low from *w* + 1, ``o_clk_sel_func`` high from *w* + 2 and ``o_clk_en`` high from
+*w* + 2 + ``MUX_SETTLE``. After either change, a LOAD for the node or a CAPTURE whose header ends
+in cycles *w* + 1 to *w* + 2 + ``MUX_SETTLE`` + *S*, with *S* as it is in cycle *w*, is ignored
+with ``BUSY_ERR``. Clearing ``TEST_MODE`` or ``ENABLE`` during a load or capture ends it as a RESET
+in cycle *w* would (see RESET), and then the exit sequence above drives the outputs. A node drives
+the functional values from the cycle after ``i_rst_n`` is first low.
 
 LOAD
 ~~~~
@@ -388,14 +395,18 @@ Compare mode
   last care bit if that is later (idle cycles can delay it), and the result is readable from the
   next cycle. A packet
   fails when a cared bit differs from its expected value. A failing packet sets ``FAIL``,
-  increments ``FAIL_COUNT`` (saturating) and, if ``FAIL`` was clear, writes ``FIRST_FAIL`` with
-  the load index and *k*. A care bit of 0 masks the bit, so an X on that chain is never seen.
+  increments ``FAIL_COUNT`` (saturating) and, if ``FAIL`` is clear or being cleared in that cycle,
+  writes ``FIRST_FAIL`` with the index of the load that carried the packet and *k*. A write to
+  ``FAIL_COUNT`` in the same cycle wins over the increment. A load uses ``SLICE`` and ``MODE`` as
+  they were at its header. A care bit of 0 masks the bit, so an X on that chain is never seen.
 
 Unload mode
-  The node writes into each response bit the value of ``i_so`` in the cycle before the word that
-  carries it is on its input. With *P* of at least 3 ``W`` - 1, that word comes at least three
-  cycles after *t_(k-1)*, so the value is the one before pulse *k*. With a smaller *P* the value
-  of an earlier packet could come out, which is why it is refused (design review, N1).
+  The node writes into each response bit of packet *k* the value of ``i_so`` in the cycle before
+  the word that carries it is on its input, or in cycle *t_k* + 1 if that is earlier. ``i_so``
+  holds the value before pulse *k* from *t_(k-1)* + 2 to *t_k* + 1. With *P* of at least
+  3 ``W`` - 1, the word comes at least three cycles after *t_(k-1)*, so either way the value is
+  the one before pulse *k*, also with idle cycles. With a smaller *P* the value of an earlier
+  packet could come out, which is why it is refused (design review, N1).
 
 Load index
   A LOAD with ``FIRST`` that the node takes part in sets ``LOAD_INDEX`` to 0, and every other one
@@ -412,29 +423,37 @@ Capture procedure
 
 Let *h* be the cycle in which the CAPTURE header's last word is on the node's input, and *S* the
 settle value. A node in test mode and enabled captures when it is idle. If *G* is below the
-node's own least capture length (2 *S* + 1 for a single pulse, 2 *S* + 5 for a handshake), the
-node sets ``CFG_ERR`` and does not capture.
+node's own least capture length (2 *S* + 1 for a single pulse, 2 *S* + 2 ``MUX_SETTLE`` + 9 for
+a handshake), the node sets ``CFG_ERR`` and does not capture.
 
 Single pulse
   ``o_se`` is 0 from *h* + 1, cycle *h* + 1 + *S* is the capture pulse, ``o_se`` is 1 again from
   *h* + 2 + *S*, and the procedure ends with cycle *h* + 1 + 2 *S*.
 
 Handshake (``CAP_HS``)
-  ``o_se`` is 0 from *h* + 1 and ``o_clk_sel_func`` is 1 from *h* + 1 + *S*. The request phase
-  starts in cycle *c* = *h* + 5 + *S*: from the first cycle *q* of *c* or later that follows a
-  cycle with ``ack_s`` low, ``o_cap_req`` and ``o_clk_en`` are 1. Let *a* be the first cycle after
-  *q* with ``ack_s`` high. ``o_cap_req`` and ``o_clk_en`` are 0 from *a* + 1. Let *b* be the first
-  cycle after *a* with ``ack_s`` low. ``o_clk_sel_func`` is 0 from *b* + 1, ``o_se`` is 1 from
-  *b* + 5, and the procedure ends with cycle *b* + 4 + *S*. The core's clock controller gives the
-  capture pulses on its own clock between the request and its acknowledge, raises the
-  acknowledge only while it sees the request high, and drops it once it sees the request low.
+  ``o_se`` is 0 from *h* + 1 and ``o_clk_sel_func`` is 1 from *h* + 1 + *S*, so the core's root
+  takes its functional clock. The request phase starts in cycle *c* = *h* + 1 + *S* +
+  ``MUX_SETTLE``: from the first cycle *q* of *c* or later that follows a cycle with ``ack_s`` low,
+  ``o_cap_req`` is 1. Let *a* be the first cycle after *q* with ``ack_s`` high. ``o_cap_req`` is 0
+  from *a* + 1. Let *b* be the first cycle after *a* with ``ack_s`` low. ``o_clk_sel_func`` is 0
+  from *b* + 1, ``o_se`` is 1 from *b* + 1 + ``MUX_SETTLE``, and the procedure ends with cycle
+  *b* + ``MUX_SETTLE`` + *S*. ``o_clk_en`` stays 0 throughout.
+
+Core clock controller
+  The capture pulses come from the core's own clock controller, which gates its functional clock
+  into the test clock cell (``i_func_en``). While ``o_test_mode`` is high it keeps that gate
+  closed except for the capture pulses, which it gives only after it has seen ``o_cap_req`` high
+  and before it raises ``i_cap_ack``. It raises ``i_cap_ack`` only while it sees ``o_cap_req``
+  high, and ``i_cap_ack`` is low from at most four cycles after the first cycle with
+  ``o_cap_req`` low.
 
 Timeout
-  If no *a* has come by cycle *T* = *h* + *G* - *S*, the node sets ``CAP_TIMEOUT`` and
-  ``o_cap_req`` and ``o_clk_en`` are 0 from *T* + 1. The node is busy from then on. It waits for
-  the first cycle *b* of *T* + 1 or later such that ``ack_s`` is low in cycles *b* - 3 to *b*,
-  then ``o_clk_sel_func`` is 0 from *b* + 1, ``o_se`` is 1 from *b* + 5, and the node is idle
-  again from *b* + 5 + *S*. The core's controller may still pulse until it drops its
+  If no *a* has come by cycle *T* = *h* + *G* - *S* - ``MUX_SETTLE`` - 7, the node sets
+  ``CAP_TIMEOUT`` and ``o_cap_req`` is 0 from *T* + 1. With this *T*, a capture that does not time
+  out ends by cycle *h* + *G*. The node is busy from then on. It waits for the first cycle *b* of
+  *T* + 1 or later such that ``ack_s`` is low in cycles *b* - 3 to *b*, then ``o_clk_sel_func`` is
+  0 from *b* + 1, ``o_se`` is 1 from *b* + 1 + ``MUX_SETTLE``, and the node is idle again from
+  *b* + 1 + ``MUX_SETTLE`` + *S*. The core's controller may still pulse until it drops its
   acknowledge, and that is why scan enable stays at its capture value until then. A ``sof``
   during this wait sets no ``CAP_OVERRUN``, and a RESET during it changes nothing. The *S* of a
   capture is the one taken at its start.
@@ -448,8 +467,8 @@ RESET
 Let *r* be the cycle in which the RESET header's last word is on the node's input. A load in
 progress was already cut by the RESET's ``sof`` (so ``TRUNC`` is set). A single-pulse capture
 whose pulse has not come gets none. ``o_se`` is 1 from *r* + 1 (if it was 0), and the node is
-idle from *r* + 1 + *S*. A handshake capture drops ``o_cap_req`` and ``o_clk_en`` from *r* + 1
-and then waits, busy, exactly as after a timeout (with *r* in place of *T*). This holds at any
+idle from *r* + 1 + *S*. A handshake capture drops ``o_cap_req`` from *r* + 1 and then waits, busy,
+exactly as after a timeout (with *r* in place of *T*). This holds at any
 point of a handshake capture, also after *b*. A RESET to an idle
 node changes nothing. A LOAD or CAPTURE that starts while the node is busy is ignored with
 ``BUSY_ERR``.
@@ -492,24 +511,26 @@ Commands
   A WRITE to ``RCMD`` that ends in cycle *w* gives a capture or update pulse in cycle *w* + 1.
 
 A RESET stops shifting from *r* + 1 and gives no update. Truncation sets ``TRUNC``, stops
-shifting after the bits already received, and gives no update.
+shifting after the bits already received (for a recirculating load, from the cycle after the
+``sof``), and gives no update.
 
 Test clock cell
 ---------------
 
-``psn_test_clock_cell`` sits at each scanned core's clock root. Ports: ``i_clk``, ``i_func_clk``
-(the core's functional clock, which must run freely while the select changes), ``i_rst_n``
-(held low for at least two falling edges of ``i_func_clk``),
-``i_sel_func``, ``i_clk_en`` and ``o_core_clk``. A glitch-free mux selects ``i_func_clk`` when
-``i_sel_func`` is 1 and ``i_clk`` otherwise. Each side of the mux enables its clock through two
-flops on that clock's falling edge, and a side is enabled only after the other side's enable
-has dropped, so the output never carries a pulse shorter than the shorter of the two clocks'
-high phases. The ``i_clk`` side grants the functional side by a four-phase handshake, so a select
-that changes back in mid-switch never enables both sides. A switch takes up to about two functional
-periods and four ``i_clk`` cycles, which the scan node's four cycles of ``MUX_SETTLE`` do not cover
-for every functional clock (see the known issues). The mux output passes through the clock gate (``pl_lbist_clk_gate``) with
-``i_clk_en``. In reset, the mux selects ``i_func_clk``. The cell asserts that every high and low
-phase of ``o_core_clk`` lasts at least as long as the shorter high phase of its two clocks.
+``psn_test_clock_cell`` sits at each scanned core's clock root. Its ports are ``i_clk`` with
+``i_clk_en`` (the scan node's ``o_clk_en``), ``i_func_clk`` (the core's free-running functional
+clock) with ``i_func_en`` (the gate enable of the core's own clock controller, in that clock's
+domain), ``i_sel_func`` (the scan node's ``o_clk_sel_func``), ``i_rst_n`` (held low for at least
+two falling edges of ``i_func_clk``) and ``o_core_clk``. Each clock is gated in its own domain by
+a clock gate (``pl_lbist_clk_gate``), so an enable never changes at a random phase of the clock
+it gates. A glitch-free mux then selects the gated functional clock when ``i_sel_func`` is 1 and
+the gated ``i_clk`` otherwise. Each side of the mux is enabled through two flops on the falling
+edge of its free-running clock, a side is enabled only after the other side's enable has dropped,
+and the ``i_clk`` side grants the functional side by a four-phase handshake, so a select that
+changes back in mid-switch never enables both sides. A switch takes up to about two functional
+periods and four ``i_clk`` cycles, which ``MUX_SETTLE`` covers. In reset, the mux selects the
+functional side. The cell asserts that every high and low phase of ``o_core_clk`` lasts at least
+as long as the shorter high phase of its two clocks.
 
 Bus stage
 ---------
@@ -589,14 +610,15 @@ the output pins, the stream return buffer, the RX FIFO or the repair controller.
 
 Sources, in the order of ``CTRL.SRC``: 0 tester pins, 1 stream, 2 APB TX FIFO. The repair
 controller is source 3 and takes the ring when it runs. The active source changes only at a frame
-end. A pending change takes effect in the first cycle *g* in which no frame of the active source
-is open after the word on ``o_ring``. The old source takes nothing after *g*, ``STATUS`` shows the
+end. A change written to ``CTRL.SRC`` is pending from the cycle after the access, and takes effect
+in the first cycle *g* in which no frame of the active source is open after the word on
+``o_ring``; a change to the pins also waits until no gap runs. The old source takes nothing after *g*, ``STATUS`` shows the
 new source from *g* + 1, and the new source can be admitted from *g* + 1. A source that pauses in mid-frame keeps the
 ring, and its pause is idle cycles.
 
 Tester pins
   A valid word on ``i_tp`` in cycle *c* is registered at the edge and admitted in *c* + 2 if the
-  pins own the ring in *c* + 2 and the host is not flushing in *c* + 1. Otherwise it is dropped
+  pins own the ring in *c* + 2 and the host is not flushing in *c* + 2. Otherwise it is dropped
   and ``PIN_IGNORED`` is set. A pin return on
   ``i_ring`` in cycle *d* is on ``o_tp`` in *d* + 1. The host has no buffer on this path, so the
   tester must leave the gaps itself.
@@ -630,17 +652,22 @@ Frame decode
   outside a frame sets ``FRAMING_ERR``; both are admitted.
 
 Flow control
-  Words in flight are counted per return: one more on admission, one less on its return. A
+  Words in flight are counted per return: one more on admission, one less on its return. A word
+  on ``i_ring`` in cycle *d* is in the stream return buffer or the RX FIFO from *d* + 1 (it can be
+  on ``o_sr_tdata`` from *d* + 1), and a word that leaves in cycle *c* (by the ``o_sr``
+  handshake, or by the ``RX_DATA`` read's access cycle) no longer counts from *c* + 1. A
   stream or TX word is admitted only while its return's in-flight count plus its occupancy is
   below its depth, so no return is ever dropped, and a long frame is admitted word by word.
 
 Flush
-  After a host reset, and after a ``CTRL.FLUSH`` command, the host takes no word from any source
-  in a flushing cycle (from the cycle after the ``CTRL.FLUSH`` access), admits nothing, discards every
+  After a host reset, and after a ``CTRL.FLUSH`` command written in cycle *a*, the host takes no
+  word from any source from *a* + 1, and flushes from *a* + 2 (a word taken in *a* is still
+  admitted in *a* + 1). While flushing it admits nothing, discards every
   returned word and clears its route FIFO and in-flight counts until it has seen
   ``MAX_RING_LATENCY`` consecutive cycles without a valid word on ``i_ring``. ``STATUS.FLUSHING``
-  is 1 meanwhile. A ``CTRL.FLUSH`` written during a flush restarts the count, and one written
-  while the repair controller runs is ignored with ``o_pslverr``. A flush is needed after a node or stage alone was reset with words in the ring.
+  is 1 meanwhile. A ``CTRL.FLUSH`` written during a flush restarts the count. A flush closes the
+  host's open frame and ends any gap. A ``CTRL.FLUSH`` written while the repair controller has the
+  ring is ignored with ``o_pslverr``. A flush is needed after a node or stage alone was reset with words in the ring.
 
 ENUM result
   When the first word of an ENUM is admitted in cycle *n* and returns on ``i_ring`` in cycle *d*,
@@ -654,8 +681,11 @@ Registers
 APB accesses complete in their first access cycle (``o_pready`` high), except reads of the
 readback window, which take one wait cycle. ``o_pready`` is low while the host is in reset.
 ``o_pslverr`` is set for an address that is not listed, a write to a read-only register, a write
-to the TX FIFO when it is full, a read of the RX FIFO when it is empty, and a write with
-``i_pstrb`` other than all ones (which writes nothing).
+to the TX FIFO when it is full (which also sets ``TX_OVERFLOW``), a read of the RX FIFO when it
+is empty, and a write with ``i_pstrb`` other than all ones (which writes nothing). Write-only
+registers read 0 without an error. A read of the buffer window in the same cycle as the
+controller writes that word returns the old word, and the window reads 0 until an image has been
+written into the buffer since reset.
 
 .. list-table::
    :header-rows: 1
@@ -718,7 +748,8 @@ to the TX FIFO when it is full, a read of the RX FIFO when it is empty, and a wr
    * - 0x034
      - ``REPAIR_STATUS``
      - RO
-     - 1:0 state (0 idle, 1 running, 2 done, 3 failed), 15:8 error code, 31:16 records applied
+     - 1:0 state (0 idle, 1 running, 2 done, 3 failed), 2 command refused, 15:8 error code,
+       31:16 records applied
    * - 0x038
      - ``FUSE_TIMEOUT``
      - RW
@@ -798,9 +829,15 @@ Checks and error codes
    * - 11
      - Repair controller not built
    * - 12
-     - Command while the controller runs
+     - Reserved
+   * - 13
+     - A return that the controller waits for has not come within 2 ``MAX_RING_LATENCY`` cycles
+       after its frame's last word was admitted (a word was lost in the ring)
 
-The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
+A command written while a run is active is refused: the run goes on, ``REPAIR_ERR`` is raised
+and ``REPAIR_STATUS`` bit 2 is set until the next run starts. Of several command bits in one
+write, and of a command and the automatic start in one cycle, the automatic start comes first,
+then bits 0, 1 and 2. The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
 record in order (range, duplicate, order), then the node checks. On any failure no chain is
 loaded, so the repair latches keep their reset value.
 
@@ -812,7 +849,8 @@ which the host's first flush ends. The controller reads fuse words 0, 1, 2 and o
 For each word it raises ``o_fuse_req`` with ``o_fuse_addr``; in the first cycle with
 ``i_fuse_ack`` high it takes ``i_fuse_data`` and drops the request in the next cycle, and it
 raises the next request in the cycle after ``i_fuse_ack`` is seen low. If ``i_fuse_ack`` does not
-rise within ``FUSE_TIMEOUT`` cycles of the request, the run fails with code 7. The controller
+rise within ``FUSE_TIMEOUT`` cycles of the request, or does not fall within ``FUSE_TIMEOUT`` cycles
+after the request drops, the run fails with code 7. The controller
 stops reading after word 1 when the count is out of range and after word 0 when the magic is
 wrong. Then it checks the image and loads the chains.
 
@@ -829,7 +867,7 @@ another:
    *K* = 1, *P* = the chain's length and ``UPDATE``, and a WRITE of ``CTRL`` = 0.
 
 The ring changes to the controller in some cycle *g* (see Admission), and the ENUM's first word is
-admitted in *g* + 1. The words of a frame are admitted one per cycle, and the next frame's first
+admitted in the first cycle after *g* in which no gap runs. The words of a frame are admitted one per cycle, and the next frame's first
 word in the cycle after the previous frame's last word. A step that waits for a return goes on
 three cycles after the cycle in which the awaited frame's last word is on ``i_ring``: its next
 word is admitted then.
@@ -837,21 +875,25 @@ The LOAD payload is paced: with the header's last word admitted in cycle *H*, pa
 admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD is admitted from cycle
 *H* + 1 + (*N* + 1) ``W``, where *N* is its number of payload words, so that the node's last
 shifts and its update pulse come while it is still in test mode. The image of a chain sets each memory with a record
-to the record's value and every other memory to 0. When the last step ends, the state is done,
-``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised, and the ring goes back to ``CTRL.SRC``.
+to the record's value and every other memory to 0. The run ends in the cycle after the last word of its last frame is on ``i_ring``, so every update
+has come by then. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
+and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails and the
+host starts a flush.
 
 Readback and soft repair
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Readback (``REPAIR_CMD`` bit 1) takes the ring, sends ENUM and the identity READs with their
 checks as above, then for each chain a WRITE of ``CTRL`` = 3, a WRITE of ``RCMD`` = 1 (capture),
-a recirculating LOAD of the chain paced as above, and a WRITE of ``CTRL`` = 0. It compresses the
+a recirculating LOAD of the chain (without ``UPDATE``) paced as above, and a WRITE of
+``CTRL`` = 0. It compresses the
 returned chain images into records of the nonzero registers, in chain and memory order, and
 writes the buffer: magic, count, records and CRC. ``RB_COUNT`` and ``RB_CRC`` follow. More than
 126 records fail the run with code 10, and the buffer is then left as it was.
 
 Soft repair (``REPAIR_CMD`` bit 2) runs the image checks on the buffer as it is and, if they pass,
-loads the chains from it as in a repair from the fuses.
+loads the chains from it as in a repair from the fuses. Without an image written since reset, it
+fails with code 1.
 
 Failure
   ``REPAIR_STATUS`` shows failed with the error code, ``o_repair_fail`` is 1 and ``REPAIR_ERR``
@@ -881,7 +923,7 @@ Reference ring
 indices 0 to 3), two repair nodes (indices 4 and 5) and a bus stage after every node, so its ring
 latency is 12. Its parameters are ``W``, ``REPAIR_EN``, ``MAX_RING_LATENCY``, ``EXTRA_STAGES``
 (more bus stages before the return, default 0) and ``EXTRA_NODES`` (more scan nodes with
-``N_CH`` 1 after the repair nodes, each with a stage, default 0). The extra nodes' core inputs are
+``N_CH`` 1 after the repair nodes, without stages, default 0). The extra nodes' core inputs are
 tied to 0 inside the ring. Together they make long rings and rings of more than 62 nodes.
 
 Its ports are the host's ports, every one under the same name except ``i_ring_*``, which the

@@ -105,7 +105,8 @@ package psn_pkg;
   localparam int unsigned COUNT16_W = 16;
   localparam int unsigned MAX_N_CH = 16;
 
-  // Test clock cell mux switch time, in cycles between a select change and the gate opening
+  // Default cycles a scan node keeps the clock select stable, enough for a 100 MHz core clock
+  localparam int unsigned MUX_SETTLE_DEFAULT = 12;
   localparam int unsigned MUX_SETTLE = 4;
 
   // Quiet acknowledge cycles that end the wait after a timeout or RESET
@@ -205,8 +206,11 @@ package psn_pkg;
     RERR_NOT_REPAIR   = 8'd9,
     RERR_RB_OVERFLOW  = 8'd10,
     RERR_NOT_BUILT    = 8'd11,
-    RERR_BUSY         = 8'd12
+    RERR_BUSY         = 8'd12,
+    RERR_RETURN_LOST  = 8'd13
   } repair_error_e;
+
+  localparam int unsigned RSTAT_REFUSED_BIT = 2;
 
   // Repair image
   localparam logic [31:0] IMAGE_MAGIC = 32'h5250_5246;
