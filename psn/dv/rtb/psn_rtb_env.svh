@@ -132,6 +132,9 @@ class psn_rtb_env;
     probe.rst_n = 1'b1;
     reset_end = probe.cycle;
     for (int r = 0; r < 2; r++) model.latches[r] = '0;
+    foreach (model.buffer[i]) model.buffer[i] = '0;
+    model.rb_count = 0;
+    model.rb_crc = '0;
   endtask
 
   // The first accesses after a reset, from the first cycle in which the host runs
@@ -281,7 +284,7 @@ class psn_rtb_env;
   endtask
 
   task automatic expect_status(int unsigned state, int unsigned code, int records = -1);
-    bit [31:0] mask = records < 0 ? 32'h0000_FF03 : 32'hFFFF_FF03;
+    bit [31:0] mask = records < 0 ? 32'h0000_FF07 : 32'hFFFF_FF07;
     apb.expect_read(HREG_REPAIR_STATUS, {16'(records), 8'(code), 6'd0, 2'(state)}, mask,
                     "REPAIR_STATUS");
   endtask
@@ -421,7 +424,7 @@ class psn_rtb_env;
     end
 
     if (kind != RUN_READBACK) begin
-      // The state reads running up to the last word and done after it
+      // The state reads running until the last word has come back
       longint unsigned probe_at = run.end_cycle - longint'($urandom_range(1, 0));
       bit [31:0] status;
       apb.read(HREG_REPAIR_STATUS, status, probe_at);

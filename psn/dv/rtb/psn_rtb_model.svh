@@ -355,11 +355,11 @@ class psn_rtb_model;
       latches[repair_port(node)] = image;
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle;
+    run.end_cycle = run.last_word_cycle + latency + 1;
     return run;
   endfunction
 
-  // Readback: capture, recirculate and compress; end_cycle is the last word's cycle
+  // Readback: capture, recirculate and compress; end_cycle is the earliest end
   function psn_rtb_prediction predict_readback(longint unsigned start);
     psn_rtb_prediction run = new();
     longint unsigned cycle = predict_identify(run, start);
@@ -380,7 +380,7 @@ class psn_rtb_model;
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd0);
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle;
+    run.end_cycle = run.last_word_cycle + latency + 1;
 
     readback_records(records);
     if (records.size() > MAX_RECORDS) begin

@@ -125,6 +125,11 @@ class psn_rtb_tests;
     bit [31:0] image[$];
     bit [31:0] none[$];
     quiet_start();
+
+    // No image since reset
+    env.apb.expect_read(HREG_RB_WINDOW, 32'd0, '1, "buffer word 0 after reset");
+    env.repair(RUN_SOFT, none, 1'b0, -1, run);
+
     fuse_repair(records, 50);
     env.set_results(30);
     env.repair(RUN_READBACK, none, 1'b0, -1, run);
@@ -300,8 +305,6 @@ class psn_rtb_tests;
     longint unsigned cut;
     longint unsigned access_cycle;
     longint unsigned last_event;
-    bit [31:0] status;
-    int unsigned polls = 0;
 
     env.set_ring(2);
     env.preset_chains();
@@ -342,10 +345,11 @@ class psn_rtb_tests;
     env.fuse.reads.delete();
     env.repair(RUN_FUSE, image, 1'b1, -1, run);
 
-    // Node reset of repair node 5 inside its load
+    // Node reset of repair node 5 inside its load, long enough to lose a word in the ring
     for (int r = 0; r < 2; r++) latches_first[r] = env.model.latches[r];
     env.random_image(image_second, second, 70);
     env.clear_irq();
+    env.step(2);
     env.mon.clear();
     env.fuse.load(image_second);
     env.apb.write(HREG_REPAIR_CMD, 32'd1, access_cycle);
@@ -357,14 +361,25 @@ class psn_rtb_tests;
     cut = run.shifts[1][0].cycle + $urandom_range(run.shifts[1].size() - 1, 1);
     env.wait_until(cut);
     env.probe.node_rst_n[5] = 1'b0;
-    env.step(4);
+    env.step(env.width + 4);
     env.probe.node_rst_n[5] = 1'b1;
     psn_rtb_report::info($sformatf("reset of node 5 from cycle %0d", cut));
-    do begin
-      env.apb.read(HREG_REPAIR_STATUS, status);
-      polls++;
-    end while (status[1:0] == REPAIR_RUNNING && polls < 500);
-    psn_rtb_report::check(status[1:0] != REPAIR_RUNNING, "repair still running after a node reset");
+
+    // The lost return fails the run, and the host flushes
+    begin
+      longint unsigned lost = run.last_word_cycle + 2 * env.max_latency;
+      while (env.mon.irq_rise.size() == 0 && env.probe.cycle < lost + 40) env.step();
+      env.step(4);
+      psn_rtb_report::check(env.mon.irq_rise.size() == 1, "o_irq should rise once for the lost return");
+      if (env.mon.irq_rise.size() > 0) begin
+        psn_rtb_report::check(env.mon.irq_rise[0] > lost - 4 && env.mon.irq_rise[0] <= lost + 8,
+                              $sformatf("lost return reported in cycle %0d, expected near %0d",
+                                        env.mon.irq_rise[0] - 1, lost));
+        compare_cycles_single("o_repair_fail rise", env.mon.fail_rise, env.mon.irq_rise[0] - 1);
+      end
+      env.expect_status(REPAIR_FAILED, RERR_RETURN_LOST);
+      env.apb.expect_read(HREG_IRQ_STATUS, 32'h8, 32'hC, "IRQ_STATUS after the lost return");
+    end
     env.compare_events(run, cut);
     foreach (env.mon.updates[1][i])
       psn_rtb_report::check(env.mon.updates[1][i] < cut, $sformatf(
@@ -372,11 +387,16 @@ class psn_rtb_tests;
     env.model.latches[1] = latches_first[1];
     env.check_chains("after the node reset", 1'b0);
 
-    // Flush, then the same repair again
-    env.apb.write(HREG_CTRL, 32'd1 << HCTRL_FLUSH_BIT, access_cycle);
+    // The host's own flush, then the same repair again
     env.wait_flush();
     env.repair(RUN_FUSE, image_second, 1'b0, -1, run);
   endtask
+
+  function void compare_cycles_single(string what, longint unsigned seen[$], longint unsigned cycle);
+    longint unsigned expected[$];
+    expected.push_back(cycle);
+    env.compare_cycles(what, seen, expected);
+  endfunction
 
   // A LOAD from the tester pins, not paced, to repair node 4
   task automatic unpaced();
