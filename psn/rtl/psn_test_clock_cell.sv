@@ -1,19 +1,21 @@
-// Test clock cell at a scanned core's clock root. A glitch-free mux picks the core's functional
-// clock or i_clk, and the clock gate behind it takes the scan node's enable. The i_clk side runs
-// the hand-over: it grants the functional side through two flops on the functional clock's
-// falling edge and waits for that side's enable to come back through two flops of its own before
-// it enables i_clk, so at most one side is ever on, however fast the select toggles.
+// Test clock cell at a scanned core's clock root. Each clock is gated in its own domain, i_clk
+// by the scan node's enable and the functional clock by the core's own controller, and a
+// glitch-free mux then picks one of the two gated clocks. The i_clk side runs the hand-over: it
+// grants the functional side through two flops on the functional clock's falling edge and waits
+// for that side's enable to come back through two flops of its own before it enables i_clk, so at
+// most one side is ever on, however fast the select toggles.
 module psn_test_clock_cell (
     input  logic i_clk,
-    input  logic i_func_clk,
-    input  logic i_rst_n,
-    input  logic i_sel_func,
     input  logic i_clk_en,
+    input  logic i_func_clk,
+    input  logic i_func_en,
+    input  logic i_sel_func,
+    input  logic i_rst_n,
     output logic o_core_clk
 );
 
-  // Every flop of the cell runs on the falling edge of its clock, so an enable only changes while
-  // its own clock is low and the AND below cannot cut a high phase.
+  // Every flop of the cell runs on the falling edge of its free-running clock, so a side enable
+  // only changes while its own clock is low and the mux cannot cut a high phase.
   logic clk_inv;
   logic func_clk_inv;
 
@@ -72,8 +74,9 @@ module psn_test_clock_cell (
       .o_q    (func_side_seen)
   );
 
-  // Functional side. It has no reset because its clock may stop, and it follows the grant, which
-  // reset sets. The reset must therefore last two falling edges of the functional clock.
+  // Functional side. It takes no reset of its own, because a reset to 0 would stop the core clock
+  // in reset and a reset to 1 could meet the i_clk side still on. It follows the grant, which
+  // reset sets, so the reset must last two falling edges of the functional clock.
   pl_lbist_sync2 #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
@@ -84,16 +87,26 @@ module psn_test_clock_cell (
       .o_q    (func_side_en)
   );
 
-  // Mux and gate
-  logic mux_clk;
-
-  assign mux_clk = (i_clk & clk_side_en_r) | (i_func_clk & func_side_en);
+  // Gates, each in the domain of its own enable. The i_clk enable must never gate a running
+  // functional clock, because it changes at a random phase of that clock and would cut a runt.
+  logic clk_gated;
+  logic func_clk_gated;
 
   pl_lbist_clk_gate u_clk_gate (
-      .i_clk (mux_clk),
+      .i_clk (i_clk),
       .i_en  (i_clk_en),
-      .o_gclk(o_core_clk)
+      .o_gclk(clk_gated)
   );
+
+  pl_lbist_clk_gate u_func_clk_gate (
+      .i_clk (i_func_clk),
+      .i_en  (i_func_en),
+      .o_gclk(func_clk_gated)
+  );
+
+  // Mux. The side enables change on the falling edges of the free-running clocks, while the
+  // gated clock of the same side is low.
+  assign o_core_clk = (clk_gated & clk_side_en_r) | (func_clk_gated & func_side_en);
 
 `ifndef SYNTHESIS
   // Never both sides on, once the first falling edge in reset has cleared the i_clk side

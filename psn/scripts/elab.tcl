@@ -64,26 +64,32 @@ proc undriven_bits {} {
 exec slang -q -f $file_list --top psn_ring {*}$ring_params \
   -Wunassigned-variable -Werror=unassigned-variable 2>@1
 
-# Reference ring: no latch, loop, undriven or multiply driven net
-elaborate $file_list psn_ring $ring_params
-yosys select -assert-none {*}[latches_outside_gate]
-yosys flatten
-yosys opt_clean
-yosys check -assert -noinit
-set undriven [undriven_bits]
-if {[llength $undriven] > 0} {
-  error "undriven bits in psn_ring $ring_params:\n[join $undriven "\n"]"
+# A ring build: no latch, loop, undriven or multiply driven net
+proc check_ring {file_list params} {
+  elaborate $file_list psn_ring $params
+  yosys select -assert-none {*}[latches_outside_gate]
+  yosys flatten
+  yosys opt_clean
+  yosys check -assert -noinit
+  set undriven [undriven_bits]
+  if {[llength $undriven] > 0} {
+    error "undriven bits in psn_ring $params:\n[join $undriven "\n"]"
+  }
+  yosys log "psn_ring $params: no latch, loop or driver problem"
 }
-yosys log "psn_ring $ring_params: no latch, loop or driver problem"
 
-# Test clock cell: the clock gate's latch and nothing else
+# Reference ring, and a ring of 63 nodes
+check_ring $file_list $ring_params
+check_ring $file_list [concat $ring_params -G EXTRA_NODES=57]
+
+# Test clock cell: the latches of its two clock gates and nothing else
 elaborate $file_list psn_test_clock_cell {}
 yosys select -assert-none {*}[latches_outside_gate]
 yosys flatten
-yosys select -assert-count 1 {*}[all_latches]
+yosys select -assert-count 2 {*}[all_latches]
 yosys check -assert -noinit
 set undriven [undriven_bits]
 if {[llength $undriven] > 0} {
   error "undriven bits in psn_test_clock_cell:\n[join $undriven "\n"]"
 }
-yosys log "psn_test_clock_cell: one latch, no loop or driver problem"
+yosys log "psn_test_clock_cell: two latches, no loop or driver problem"

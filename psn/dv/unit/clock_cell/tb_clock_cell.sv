@@ -3,20 +3,21 @@
 module tb_clock_cell;
 
   localparam realtime CLK_HALF = 1250.0;
+  localparam realtime CLK_PERIOD = 2.0 * CLK_HALF;
   localparam int unsigned PHASES = 24;
-  localparam int unsigned PHASE_CYCLES = 600;
+  localparam int unsigned PHASE_CYCLES = 400;
 
   int errors = 0;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
       errors++;
-      $display("ERROR at %0t: %s", $realtime, what);
+      if (errors < 20) $display("ERROR at %0t: %s", $realtime, what);
     end
   endtask
 
   // Clocks. Each generator notes the time of its rise before the edge, so that the checks below
-  // see it in the same time step.
+  // see it in the same time step. The functional clock runs freely from a random phase.
   logic clk = 1'b0;
   logic func_clk = 1'b0;
   realtime func_half = 1562.0;
@@ -47,64 +48,128 @@ module tb_clock_cell;
 
   // Device
   logic rst_n;
-  logic sel_func;
   logic clk_en;
+  logic func_en;
+  logic sel_func;
   logic core_clk;
 
   psn_test_clock_cell u_dut (
       .i_clk     (clk),
-      .i_func_clk(func_clk),
-      .i_rst_n   (rst_n),
-      .i_sel_func(sel_func),
       .i_clk_en  (clk_en),
+      .i_func_clk(func_clk),
+      .i_func_en (func_en),
+      .i_sel_func(sel_func),
+      .i_rst_n   (rst_n),
       .o_core_clk(core_clk)
   );
 
-  // Select and enable are driven from i_clk flops, as the scan node drives them, with a small
-  // clock-to-output delay. Every functional edge falls on an even picosecond and the delay is
-  // odd, so an enable change never meets a functional edge in one time step, where the gate
-  // latch would race.
-  localparam realtime DRIVE_DELAY = 101.0;
+  // Every clock edge falls on an even picosecond and both drive delays are odd, so an enable
+  // never changes in the time step of an edge, where the gate latch would race.
+  localparam realtime NODE_DELAY = 101.0;
+  localparam realtime CORE_DELAY = 51.0;
 
-  logic    sel_func_nxt;
-  logic    clk_en_nxt;
-  logic    rst_n_nxt;
-  logic    en_prev;
-  realtime en_changed_at = -1.0;
+  // Scan node side: select, gate enable, capture request and reset from i_clk flops
+  logic rst_n_nxt;
+  logic sel_func_nxt;
+  logic clk_en_nxt;
+  logic cap_req_nxt;
+  logic test_mode_nxt;
+  logic cap_req;
+  logic test_mode;
 
-  // Effective select (reset selects the functional clock) and the time it last changed
-  logic    sel_effective;
-  realtime sel_changed_at = 0.0;
+  // Core clock controller in the functional domain
+  typedef enum int {
+    CORE_IDLE,
+    CORE_PULSE,
+    CORE_ACK
+  } core_state_e;
 
-  always @(posedge clk) begin
-    #(DRIVE_DELAY);
-    rst_n = rst_n_nxt;
-    sel_func = sel_func_nxt;
-    if (clk_en_nxt !== clk_en) begin
-      en_prev = clk_en;
-      en_changed_at = $realtime;
-      clk_en = clk_en_nxt;
-    end
-  end
+  core_state_e core_state = CORE_IDLE;
+  logic [1:0] req_sync = '0;
+  logic cap_ack = 1'b0;
+  int unsigned pulses_left = 0;
+  int unsigned pulses_chosen = 0;
+  bit core_gating = 1'b0;
 
-  always @(sel_func or rst_n) begin
-    if ((sel_func | ~rst_n) !== sel_effective) begin
-      sel_effective  = sel_func | ~rst_n;
-      sel_changed_at = $realtime;
-    end
-  end
-
-  function automatic logic enable_at_edge();
-    return (en_changed_at == $realtime) ? en_prev : clk_en;
-  endfunction
+  // Effective select (reset selects the functional clock) and the time from which the selected
+  // side must carry every enabled edge
+  logic sel_effective;
+  realtime settle_at = 0.0;
+  bit random_mode = 1'b0;
+  int unsigned mux_settle = 6;
 
   // A select that toggles back can find a grant in flight, which must go round the handshake
-  // twice before the cell settles: at most four functional and seven i_clk periods after the
-  // last change. We wait five and nine.
+  // twice: at most four functional and seven i_clk periods. We wait five and nine.
+  function automatic realtime long_settle();
+    return 5.0 * (CLK_PERIOD + 2.0 * func_half) + 9.0 * CLK_PERIOD;
+  endfunction
+
+  always @(posedge clk) begin
+    realtime edge_at;
+    logic sel_new;
+    bit reset_changed;
+    edge_at = $realtime;
+    #(NODE_DELAY);
+    reset_changed = rst_n !== rst_n_nxt;
+    rst_n = rst_n_nxt;
+    sel_func = sel_func_nxt;
+    clk_en = clk_en_nxt;
+    cap_req = cap_req_nxt;
+    test_mode = test_mode_nxt;
+    sel_new = sel_func | ~rst_n;
+    if (sel_new !== sel_effective) begin
+      // The node holds its select for MUX_SETTLE cycles and pulses from the cycle after
+      if (random_mode || reset_changed || $realtime < settle_at)
+        settle_at = edge_at + long_settle();
+      else settle_at = edge_at + real'(mux_settle + 1) * CLK_PERIOD;
+      sel_effective = sel_new;
+    end
+  end
+
+  // The controller gates its own clock at random outside test mode. In test mode it keeps the
+  // gate closed but for the capture pulses, which it gives after it has seen the request and
+  // before it raises the acknowledge.
+  always @(posedge func_clk) begin
+    bit req_seen;
+    req_seen = req_sync[1];
+    req_sync = {req_sync[0], cap_req};
+    #(CORE_DELAY);
+    if (!test_mode || core_gating) begin
+      func_en = 1'($urandom_range(3) != 0);
+      cap_ack = 1'b0;
+      core_state = CORE_IDLE;
+    end else begin
+      unique case (core_state)
+        CORE_IDLE: begin
+          func_en = 1'b0;
+          cap_ack = 1'b0;
+          if (req_seen) begin
+            pulses_left = $urandom_range(1, 3);
+            pulses_chosen = pulses_left;
+            func_en = 1'b1;
+            core_state = CORE_PULSE;
+          end
+        end
+        CORE_PULSE: begin
+          pulses_left--;
+          if (pulses_left == 0) begin
+            func_en = 1'b0;
+            cap_ack = 1'b1;
+            core_state = CORE_ACK;
+          end
+        end
+        default: begin
+          if (!req_seen) begin
+            cap_ack = 1'b0;
+            core_state = CORE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
   function automatic bit settled();
-    realtime settle_time;
-    settle_time = 5.0 * (2.0 * CLK_HALF + 2.0 * func_half) + 8.0 * CLK_HALF;
-    return func_run && $realtime - sel_changed_at >= settle_time;
+    return func_run && $realtime >= settle_at;
   endfunction
 
   // Pulse counts
@@ -113,23 +178,25 @@ module tb_clock_cell;
   int unsigned func_pulses = 0;
   int unsigned expected_settled = 0;
   int unsigned seen_settled = 0;
-  int unsigned short_phases = 0;
+  int unsigned phases_checked = 0;
+  int unsigned func_pulses_clk_en_low = 0;
+  int unsigned clk_pulses_func_en_high = 0;
   realtime core_edge_at = -1.0;
 
-  // Every core edge, and the phase that it ends
+  // Every core phase lasts at least the shorter high phase of the two clocks
   always @(core_clk) begin
     realtime least;
     least = (func_half < CLK_HALF) ? func_half : CLK_HALF;
-    if (core_edge_at >= 0.0 && $realtime - core_edge_at < least) begin
-      short_phases++;
-      check(1'b0, $sformatf(
+    if (core_edge_at >= 0.0) begin
+      phases_checked++;
+      check($realtime - core_edge_at >= least, $sformatf(
             "core clock %s phase of %0t", core_clk ? "low" : "high", $realtime - core_edge_at));
     end
     core_edge_at = $realtime;
   end
 
-  // Every core pulse comes from an enabled rising edge of one of the two clocks, and from the
-  // selected one once the select has settled
+  // Every core pulse comes from a rising edge of a clock whose own enable is high, and from the
+  // selected clock once the select has settled
   realtime core_rise_at = -1.0;
 
   always @(posedge core_clk) begin
@@ -140,9 +207,17 @@ module tb_clock_cell;
     from_clk = clk_rise_at == $realtime;
     from_func = func_rise_at == $realtime;
     check(from_clk || from_func, "core pulse without a clock edge");
-    check(enable_at_edge() === 1'b1, "core pulse with the gate closed");
-    if (from_clk && !from_func) clk_pulses++;
-    if (from_func && !from_clk) func_pulses++;
+    if (from_clk && !from_func) begin
+      clk_pulses++;
+      check(clk_en === 1'b1, "i_clk pulse with i_clk_en low");
+      if (func_en === 1'b1) clk_pulses_func_en_high++;
+    end else if (from_func && !from_clk) begin
+      func_pulses++;
+      check(func_en === 1'b1, "functional pulse with i_func_en low");
+      if (clk_en === 1'b0) func_pulses_clk_en_low++;
+    end else begin
+      check(clk_en === 1'b1 || func_en === 1'b1, "pulse on a common edge with both gates closed");
+    end
     if (settled()) begin
       seen_settled++;
       if (sel_effective) check(from_func, "settled on the functional clock, pulse from i_clk");
@@ -150,8 +225,8 @@ module tb_clock_cell;
     end
   end
 
-  // Enabled edges of the selected clock once settled, each of which must give a pulse in the
-  // same time step
+  // Each enabled edge of the selected clock must give a pulse in the same time step once the
+  // select has settled, whatever the other side's enable does
   task automatic expect_pulse();
     realtime edge_at;
     expected_settled++;
@@ -165,11 +240,11 @@ module tb_clock_cell;
   endtask
 
   always @(posedge clk) begin
-    if (settled() && !sel_effective && enable_at_edge() === 1'b1) expect_pulse();
+    if (settled() && !sel_effective && clk_en === 1'b1) expect_pulse();
   end
 
   always @(posedge func_clk) begin
-    if (settled() && sel_effective && enable_at_edge() === 1'b1) expect_pulse();
+    if (settled() && sel_effective && func_en === 1'b1) expect_pulse();
   end
 
   // Stimulus
@@ -181,76 +256,128 @@ module tb_clock_cell;
     do @(posedge clk); while (!settled());
   endtask
 
+  // The node's least MUX_SETTLE for the functional clock: 4 + 2 ceil(T_func / T_clk)
   task automatic set_func_period(input realtime half);
+    int unsigned ratio;
     func_half = half;
-    $display("functional clock period %0t", 2.0 * half);
+    ratio = int'($ceil(2.0 * half / CLK_PERIOD));
+    mux_settle = 4 + 2 * ratio;
+    $display("functional clock period %0t, MUX_SETTLE %0d", 2.0 * half, mux_settle);
   endtask
 
-  // Test-mode entry and exit as the scan node orders them: gate closed, select, four cycles,
-  // gate open. In test mode the gate gives shift pulses at random.
-  task automatic test_mode_round(input int unsigned length);
-    clk_en_nxt = 1'b0;
-    cycles(1);
-    sel_func_nxt = 1'b0;
-    cycles(1 + 4);
+  // Shift pulses from the node's gate enable
+  task automatic shift(input int unsigned length);
     for (int unsigned i = 0; i < length; i++) begin
       clk_en_nxt = 1'($urandom_range(1));
       cycles(1);
     end
-
-    // Handshake capture on the functional clock
     clk_en_nxt = 1'b0;
     cycles(1);
-    sel_func_nxt = 1'b1;
-    cycles(4);
-    clk_en_nxt = 1'b1;
-    cycles($urandom_range(2, 20));
+  endtask
+
+  // Test-mode entry and exit in the node's order: the gate closes in w + 1, the select changes in
+  // w + 2, and on exit the gate opens again in w + 2 + MUX_SETTLE
+  task automatic enter_test_mode();
+    test_mode_nxt = 1'b1;
     clk_en_nxt = 1'b0;
     cycles(1);
     sel_func_nxt = 1'b0;
-    cycles(4);
-    for (int unsigned i = 0; i < length / 4; i++) begin
-      clk_en_nxt = 1'($urandom_range(1));
-      cycles(1);
-    end
+    cycles(1 + mux_settle);
+  endtask
 
-    // Exit
+  task automatic exit_test_mode();
+    test_mode_nxt = 1'b0;
     clk_en_nxt = 1'b0;
     cycles(1);
     sel_func_nxt = 1'b1;
-    cycles(4);
+    cycles(mux_settle);
     clk_en_nxt = 1'b1;
-    cycles(length / 2);
   endtask
 
-  // Select and enable changed at random, with the gate open across the hand-over
+  // Handshake capture on the functional clock. The gate enable stays low throughout, and the
+  // controller's pulses must all reach the core.
+  int unsigned captures = 0;
+
+  task automatic handshake_capture();
+    int unsigned settle;
+    int unsigned pulses_before;
+    int unsigned given;
+    logic [1:0] ack_sync;
+    settle = $urandom_range(0, 7);
+
+    cycles(1 + settle);
+    sel_func_nxt = 1'b1;
+    cycles(mux_settle);
+    pulses_before = func_pulses;
+    given = 0;
+    ack_sync = '0;
+
+    // Request until the acknowledge is seen, then wait for it to drop
+    cap_req_nxt = 1'b1;
+    do begin
+      cycles(1);
+      ack_sync = {ack_sync[0], cap_ack};
+    end while (!ack_sync[1]);
+    cap_req_nxt = 1'b0;
+    do begin
+      cycles(1);
+      ack_sync = {ack_sync[0], cap_ack};
+    end while (ack_sync[1]);
+    given = func_pulses - pulses_before;
+    check(given == pulses_chosen, $sformatf(
+          "%0d capture pulses, the controller gave %0d", given, pulses_chosen));
+    captures++;
+
+    sel_func_nxt = 1'b0;
+    cycles(1 + mux_settle + settle);
+  endtask
+
+  // Functional mode with the node's gate enable toggled at i_clk timing. It must never touch
+  // the functional pulses.
+  task automatic functional(input int unsigned length);
+    for (int unsigned i = 0; i < length; i++) begin
+      if ($urandom_range(3) == 0) clk_en_nxt = ~clk_en_nxt;
+      cycles(1);
+    end
+    clk_en_nxt = 1'b1;
+  endtask
+
+  // Select and both enables changed at random, also in the middle of a switch
   task automatic random_round(input int unsigned length);
+    random_mode = 1'b1;
+    core_gating = 1'b1;
     for (int unsigned i = 0; i < length; i++) begin
       if ($urandom_range(15) == 0) sel_func_nxt = ~sel_func_nxt;
       if ($urandom_range(3) == 0) clk_en_nxt = ~clk_en_nxt;
       cycles(1);
     end
+    sel_func_nxt = 1'b0;
+    clk_en_nxt   = 1'b0;
+    wait_settled();
+    core_gating = 1'b0;
+    random_mode = 1'b0;
   endtask
 
-  // Reset in the middle of test mode selects the functional clock
+  // Reset in the middle of test mode selects the functional clock, which then follows its own
+  // enable alone
   task automatic reset_round();
     int unsigned func_before;
-    sel_func_nxt = 1'b0;
-    clk_en_nxt   = 1'b1;
-    wait_settled();
-    rst_n_nxt = 1'b0;
+    rst_n_nxt   = 1'b0;
+    core_gating = 1'b1;
     cycles(2);
     wait_settled();
     func_before = func_pulses;
-    cycles(20);
+    cycles(20 + 4 * mux_settle);
     check(func_pulses > func_before, "no functional pulses in reset");
     rst_n_nxt = 1'b1;
     cycles(2);
     wait_settled();
-    cycles(20);
+    core_gating = 1'b0;
+    cycles(4);
   endtask
 
   int unsigned settled_before;
+  int unsigned capture_count;
 
   initial begin
     rst_n = 1'b0;
@@ -259,48 +386,77 @@ module tb_clock_cell;
     sel_func_nxt = 1'b1;
     clk_en = 1'b1;
     clk_en_nxt = 1'b1;
-    en_prev = 1'b1;
+    func_en = 1'b0;
+    cap_req = 1'b0;
+    cap_req_nxt = 1'b0;
+    test_mode = 1'b0;
+    test_mode_nxt = 1'b0;
     sel_effective = 1'b1;
+    set_func_period(1562.0);
 
-    // Functional clock starts at a random phase
+    // Functional clock from a random phase, reset over several of its periods
     #(2 * $urandom_range(1500));
     func_run = 1'b1;
     cycles(20);
     rst_n_nxt = 1'b1;
+    settle_at = $realtime + long_settle();
     wait_settled();
-    cycles(20);
+    functional(PHASE_CYCLES / 4);
 
     for (int unsigned phase = 0; phase < PHASES; phase++) begin
-      // Change the functional period only while i_clk drives the core
-      clk_en_nxt = 1'b0;
-      cycles(1);
-      sel_func_nxt = 1'b0;
-      wait_settled();
+      settled_before = seen_settled;
+
+      // Test mode, where the functional period changes while i_clk drives the core
+      enter_test_mode();
+      shift(PHASE_CYCLES / 2);
       case (phase)
         0: set_func_period(1562.0);
         1: set_func_period(CLK_HALF);
         2: set_func_period(5000.0);
-        3: set_func_period(800.0);
+        3: set_func_period(400.0);
         default: set_func_period(real'(2 * $urandom_range(200, 3000)));
       endcase
-      cycles(4);
-      sel_func_nxt = 1'b1;
-      clk_en_nxt   = 1'b1;
-      wait_settled();
+      cycles(mux_settle);
+      shift(PHASE_CYCLES / 4);
+      capture_count = $urandom_range(1, 3);
+      repeat (capture_count) begin
+        handshake_capture();
+        shift($urandom_range(PHASE_CYCLES / 8));
+      end
+      exit_test_mode();
+      functional(PHASE_CYCLES);
 
-      settled_before = seen_settled;
-      test_mode_round(PHASE_CYCLES);
-      random_round(PHASE_CYCLES);
-      if (phase % 4 == 0) reset_round();
+      if (phase % 2 == 1) begin
+        enter_test_mode();
+        random_round(PHASE_CYCLES);
+        exit_test_mode();
+      end
+      if (phase % 4 == 0) begin
+        enter_test_mode();
+        shift(PHASE_CYCLES / 8);
+        reset_round();
+        test_mode_nxt = 1'b0;
+        sel_func_nxt = 1'b1;
+        clk_en_nxt = 1'b1;
+        cycles(2);
+        wait_settled();
+      end
       check(seen_settled > settled_before, "no settled pulses in a phase");
     end
 
     #(CLK_HALF / 2.0);
     check(expected_settled > 10000, "too few settled edges");
-    check(clk_pulses > 1000 && func_pulses > 1000, "too few pulses of one clock");
+    check(clk_pulses > 2000 && func_pulses > 2000, "too few pulses of one clock");
+    check(captures >= PHASES, "too few handshake captures");
+    check(func_pulses_clk_en_low > 100, "too few functional pulses with i_clk_en low");
+    check(clk_pulses_func_en_high > 100, "too few i_clk pulses with i_func_en high");
+    check(phases_checked + 1 >= 2 * core_pulses, "core phases not all measured");
     $display("%0d core pulses, %0d from i_clk, %0d from the functional clock, %0d settled",
              core_pulses, clk_pulses, func_pulses, seen_settled);
     $display("%0d enabled edges after settling, each checked for its pulse", expected_settled);
+    $display("%0d handshake captures, %0d core phases measured", captures, phases_checked);
+    $display("%0d functional pulses with i_clk_en low, %0d i_clk pulses with i_func_en high",
+             func_pulses_clk_en_low, clk_pulses_func_en_high);
 
     if (errors != 0) begin
       $display("TEST FAILED");
@@ -312,7 +468,7 @@ module tb_clock_cell;
 
   // Watchdog
   initial begin
-    #(64'd2_000_000_000);
+    #(64'd4_000_000_000);
     $display("TEST FAILED");
     $fatal(1, "timeout");
   end
