@@ -296,7 +296,8 @@ module psn_repair_node
   end
 
   // Recirculation, K*P shifts from h + 1, counted as packets of P bits. A RESET, or a sof that
-  // cuts the LOAD, stops it from the next cycle.
+  // cuts the LOAD, stops it from the next cycle. A cut in the last shift cycle still drops the
+  // update.
   assign recirc_done = recirc_bit_left_r == '0 && recirc_pkt_left_r == '0;
   assign recirc_stop = reset_hdr || (trunc && load_on_r && load_recirc_r);
   assign recirc_more = recirc_r && !recirc_done;
@@ -395,7 +396,7 @@ module psn_repair_node
 
     if (!reset_hdr) begin
       if (shift_last && update_after_r) update_nxt = 1'b1;
-      if (recirc_r && recirc_done && recirc_update_r && !recirc_overrun) begin
+      if (recirc_r && recirc_done && recirc_update_r && !recirc_overrun && !recirc_stop) begin
         update_nxt = 1'b1;
       end
     end

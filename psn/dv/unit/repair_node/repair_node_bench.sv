@@ -168,6 +168,9 @@ module repair_node_bench
   int unsigned n_refused;
   int unsigned n_late;
   int unsigned n_masked;
+  int unsigned n_recirc_cuts;
+  int unsigned dut_shifts;
+  int unsigned dut_updates;
 
   function automatic void ref_reset();
     r_tm = 1'b0;
@@ -417,10 +420,12 @@ module repair_node_bench
     bit capture;
 
     c = cycle;
+    if (rep_shift === 1'b1) dut_shifts++;
+    if (rep_update === 1'b1) dut_updates++;
     rst_hist[2] = rst_hist[1];
     rst_hist[1] = rst_hist[0];
     rst_hist[0] = !rst_n;
-    so_hist[c] = rep_so;
+    so_hist[c]  = rep_so;
     if (so_hist.exists(c - 4 * MAX_CHAIN)) so_hist.delete(c - 4 * MAX_CHAIN);
 
     // Core outputs
@@ -617,6 +622,51 @@ module repair_node_bench
     if (out_vld) returned_words++;
   end
 
+  // Recirculating LOAD with UPDATE, cut by the sof of a READ in cycle h + cut with its paced
+  // words sent up to then. The chain shifts through the sof's cycle and gets no update, also
+  // when the sof comes in the last shift cycle.
+  task automatic recirc_cut(input int unsigned k, input int unsigned p, input int unsigned cut);
+    int unsigned words = (k * p + W - 1) / W;
+    int unsigned sent = 0;
+    int unsigned shifts_before;
+    int unsigned updates_before;
+    int unsigned truncs_before;
+    int unsigned expected;
+    bit readback_on;
+
+    // The cut leaves the chain rotated, so the readback check of the directed loads stays off
+    drain(2 * W + 4);
+    readback_on = directed_on;
+    directed_on = 1'b0;
+    shifts_before = dut_shifts;
+    updates_before = dut_updates;
+    truncs_before = n_truncs;
+    put_header(load_header(NODE_ADDR, 1'b1, 1'b1, k, p), LOAD_WORDS);
+    for (int unsigned d = 1; d < cut; d++) begin
+      if (sent < words && d == 1 + (sent + 1) * W) begin
+        put(1'b0, data_t'($urandom()));
+        sent++;
+      end else begin
+        idle(1);
+      end
+    end
+    read_reg(NREG_STATUS);
+    drain(2 * W + 4);
+
+    expected = (cut < k * p) ? cut : k * p;
+    check(n_truncs == truncs_before + 1, $sformatf("recirculating load of %0d not cut", k * p));
+    check(dut_shifts - shifts_before == expected, $sformatf(
+          "%0d shifts of a recirculating load of %0d cut in cycle h + %0d",
+          dut_shifts - shifts_before,
+          k * p,
+          cut
+          ));
+    check(dut_updates == updates_before, $sformatf(
+          "update after a recirculating load of %0d cut in cycle h + %0d", k * p, cut));
+    n_recirc_cuts++;
+    directed_on = readback_on;
+  endtask
+
   // Paced loads with UPDATE reach the latches, and a recirculating load returns the chain
   task automatic directed();
     logic [MAX_CHAIN-1:0] payload;
@@ -650,6 +700,12 @@ module repair_node_bench
       write_reg(NREG_RCMD, 32'd2);
       drain(2);
       check(low_bits(latch_r, chain_len) == low_bits(chain_before, chain_len), "RCMD update pulse");
+
+      // Cuts in the last shift cycle, the one before, the first and a random one
+      recirc_cut(1, chain_len, chain_len);
+      if (chain_len > 1) recirc_cut(1, chain_len, chain_len - 1);
+      recirc_cut(1, chain_len, 1);
+      recirc_cut(2, chain_len, $urandom_range(1, 2 * chain_len));
     end
   endtask
 
@@ -758,6 +814,7 @@ module repair_node_bench
     check(n_overruns > 10 && n_late > 0 && n_refused > 0 && n_truncs > 10 && n_resets > 5,
           "too few error events");
     check(n_masked > 0, "no shift masked by test mode");
+    check(n_recirc_cuts == 4 * chain_sizes.size() - 1, "directed cuts missing");
     done = 1'b1;
   end
 
