@@ -1,5 +1,6 @@
 // Reference ring: the host, four scan nodes, two repair nodes and a bus stage after each node,
-// with optional extra scan nodes and bus stages to make long rings
+// with optional extra scan nodes, which have no stage of their own, and bus stages before the
+// return to make long rings
 module psn_ring
   import psn_pkg::*;
 #(
@@ -91,7 +92,7 @@ module psn_ring
   // reference nodes and their stages take points 1 to 2 NODES, the extra nodes follow, and the
   // extra stages come last before the return.
   localparam int unsigned EXTRA_FIRST = 2 * NODES;
-  localparam int unsigned STAGES_FIRST = EXTRA_FIRST + 2 * EXTRA_NODES;
+  localparam int unsigned STAGES_FIRST = EXTRA_FIRST + EXTRA_NODES;
   localparam int unsigned POINTS = STAGES_FIRST + EXTRA_STAGES + 1;
 
   logic [POINTS-1:0] bus_vld;
@@ -235,7 +236,7 @@ module psn_ring
 
   // Extra scan nodes with their core inputs tied to 0 and their core outputs left open
   for (genvar e = 0; e < EXTRA_NODES; e++) begin : g_extra_node
-    localparam int unsigned POINT = EXTRA_FIRST + 2 * e;
+    localparam int unsigned POINT = EXTRA_FIRST + e;
 
     /* verilator lint_off PINCONNECTEMPTY */
     psn_scan_node #(
@@ -260,19 +261,6 @@ module psn_ring
         .o_test_mode   ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
-
-    psn_bus_stage #(
-        .W(W)
-    ) u_stage (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_bus_vld (bus_vld[POINT+1]),
-        .i_bus_sof (bus_sof[POINT+1]),
-        .i_bus_data(bus_data[POINT+1]),
-        .o_bus_vld (bus_vld[POINT+2]),
-        .o_bus_sof (bus_sof[POINT+2]),
-        .o_bus_data(bus_data[POINT+2])
-    );
   end
 
   // Extra stages before the return
