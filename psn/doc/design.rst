@@ -107,7 +107,8 @@ knows from the header alone where the frame ends, and it owns the bus output reg
 the header while its last word is on the input and hands the fields to the node in that same
 cycle, because the node's registered outputs must change from the next cycle. ENUM, WRITE and
 READ are served here, together with the ``ID`` and ``ADDR`` registers, and the node only sees a
-write strobe and a register index to read.
+write strobe and a register index to read. The ENUM count sits in bits 5:0, so the engine takes
+its address from the first bus word of the count word, also at ``W`` = 16.
 
 For a LOAD, the engine registers the product *K* *P* at the end of the header and counts the
 payload bits left, so the last word and its number of payload bits are known without a divider
@@ -273,7 +274,7 @@ combinational from the bus input in that cycle.
      - out
      - 6, 1
      - The node's address and whether it holds one
-     - From the cycle after the ENUM count word
+     - From the cycle after the first bus word of an ENUM count word
 
 The engine's assertions check that only the node's inserted bits, the ENUM count bits and the READ
 slot differ between input and output, that ``vld`` and ``sof`` pass unchanged, and that the node

@@ -4,7 +4,9 @@
 // pulses of a load come in from the slice while the machine is idle.
 module psn_scan_capture
   import psn_pkg::*;
-(
+#(
+    parameter int unsigned MUX_SETTLE = MUX_SETTLE_DEFAULT
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -20,6 +22,7 @@ module psn_scan_capture
     // Configuration
     input logic                     i_ctrl_wr,
     input logic                     i_ctrl_wr_test_mode,
+    input logic                     i_ctrl_wr_enable,
     input logic                     i_test_mode,
     input logic                     i_enable,
     input logic                     i_cap_hs,
@@ -42,14 +45,19 @@ module psn_scan_capture
     output logic o_busy_err
 );
 
-  localparam int unsigned STEP_W = MODE_SETTLE_W;
-  localparam int unsigned WINDOW_W = 4;
+  localparam int unsigned SWITCH_W = $clog2(MUX_SETTLE);
+  localparam int unsigned STEP_W = SWITCH_W > MODE_SETTLE_W ? SWITCH_W : MODE_SETTLE_W;
+  localparam int unsigned SETTLE_MAX = (1 << MODE_SETTLE_W) - 1;
+  localparam int unsigned WINDOW_W = $clog2(MUX_SETTLE + SETTLE_MAX + 3);
   localparam int unsigned QUIET_W = $clog2(ACK_QUIET);
   localparam logic [STEP_W-1:0] SWITCH_STEPS = STEP_W'(MUX_SETTLE - 1);
   localparam logic [QUIET_W-1:0] QUIET_LAST = QUIET_W'(ACK_QUIET - 1);
   localparam logic [WINDOW_W-1:0] WINDOW_BASE = WINDOW_W'(MUX_SETTLE + 2);
   localparam logic [HDR_GAP_W-1:0] SINGLE_BASE = HDR_GAP_W'(1);
-  localparam logic [HDR_GAP_W-1:0] HANDSHAKE_BASE = HDR_GAP_W'(MUX_SETTLE + 1);
+  localparam logic [HDR_GAP_W-1:0] HANDSHAKE_BASE = HDR_GAP_W'(2 * MUX_SETTLE + 9);
+
+  // The timeout count starts at G - S - TIMEOUT_BASE in h + 1 and reaches zero in cycle T
+  localparam logic [HDR_GAP_W-1:0] TIMEOUT_BASE = HDR_GAP_W'(MUX_SETTLE + 8);
 
   typedef enum logic [4:0] {
     ST_FUNC,
@@ -96,6 +104,8 @@ module psn_scan_capture
 
   logic                           enter;
   logic                           leave;
+  logic                           disable_wr;
+  logic                           stop;
   logic                           in_window;
   logic                           running;
   logic                           busy;
@@ -124,6 +134,7 @@ module psn_scan_capture
   // Test mode changes, only on a change of the bit
   assign enter = i_ctrl_wr && i_ctrl_wr_test_mode && !i_test_mode;
   assign leave = i_ctrl_wr && !i_ctrl_wr_test_mode && i_test_mode;
+  assign disable_wr = i_ctrl_wr && !i_ctrl_wr_enable;
 
   // Node state seen by a header
   assign in_window = window_r != '0;
@@ -135,6 +146,9 @@ module psn_scan_capture
   assign capture_hdr = i_hdr_vld && i_hdr_type == FRAME_CAPTURE;
   assign load_hdr = i_hdr_vld && i_hdr_type == FRAME_LOAD && i_hdr_mine;
   assign reset_hdr = i_hdr_vld && i_hdr_type == FRAME_RESET;
+
+  // Clearing ENABLE stops a capture as a RESET does
+  assign stop = (reset_hdr || disable_wr) && running;
 
   assign least_gap = (HDR_GAP_W'(i_settle) << 1) + (i_cap_hs ? HANDSHAKE_BASE : SINGLE_BASE);
   assign capture_start = capture_hdr && ready && i_hdr_gap >= least_gap;
@@ -157,7 +171,7 @@ module psn_scan_capture
       (state_r == ST_HS_WAIT || (state_r == ST_HS_REQ && (req_first_r || !ack_s)));
   assign last_step = step_r == '0;
   assign no_settle = settle_r == '0;
-  assign settle_steps = settle_r - STEP_W'(1);
+  assign settle_steps = STEP_W'(settle_r) - STEP_W'(1);
 
   // Window after a test-mode change in which LOAD and CAPTURE are refused
   always_ff @(posedge i_clk) begin
@@ -184,7 +198,7 @@ module psn_scan_capture
       ST_IDLE: begin
         if (capture_start) begin
           settle_nxt = i_settle;
-          timeout_nxt = i_hdr_gap - HDR_GAP_W'(i_settle) - HDR_GAP_W'(1);
+          timeout_nxt = i_hdr_gap - HDR_GAP_W'(i_settle) - TIMEOUT_BASE;
           step_nxt = STEP_W'(i_settle) - STEP_W'(1);
           if (i_cap_hs) begin
             state_nxt = ST_HS_PRE;
@@ -240,7 +254,7 @@ module psn_scan_capture
     end
 
     // RESET stops a capture that runs
-    if (reset_hdr && running) begin
+    if (stop) begin
       if (state_r inside {ST_SP_PRE, ST_SP_PULSE, ST_SP_POST}) begin
         step_nxt  = settle_steps;
         state_nxt = no_settle ? ST_IDLE : ST_SETTLE;
@@ -315,13 +329,8 @@ module psn_scan_capture
         se_nxt = 1'b1;
         sel_func_nxt = 1'b0;
       end
-      ST_HS_SWITCH, ST_HS_WAIT, ST_HS_ACK: begin
+      ST_HS_SWITCH, ST_HS_WAIT, ST_HS_REQ, ST_HS_ACK: begin
         se_nxt = 1'b0;
-        sel_func_nxt = 1'b1;
-      end
-      ST_HS_REQ: begin
-        se_nxt = 1'b0;
-        clk_en_nxt = 1'b1;
         sel_func_nxt = 1'b1;
       end
       ST_BACK: sel_func_nxt = 1'b0;
@@ -368,13 +377,11 @@ module psn_scan_capture
   a_shift_only_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift |-> state_r == ST_IDLE);
 
-  // The clock select moves only while the gate is closed
+  // The clock select moves only while the gate is closed. A handshake with S = 0 right after a
+  // LOAD can move it in the cycle after the last shift pulse, which is safe because the mux drops
+  // its i_clk side only two falling edges later, after that pulse's high phase.
   a_select_with_gate_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      sel_func_r
-  ) |-> !clk_en_r && !$past(
-      clk_en_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(sel_func_r) |-> !clk_en_r);
 
   // The gate stays closed for the mux switch after a select change
   a_gate_after_switch :
@@ -382,8 +389,18 @@ module psn_scan_capture
       sel_func_r
   ) |-> !clk_en_r [* MUX_SETTLE]);
 
-  a_request_with_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_req_r |-> clk_en_r && sel_func_r);
+  // The core's own controller gives the capture pulses, so the i_clk gate stays closed
+  a_request_gate_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_req_r |-> !clk_en_r && sel_func_r);
+
+  a_handshake_gate_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {ST_HS_SWITCH, ST_HS_WAIT, ST_HS_REQ, ST_HS_ACK, ST_QUIET, ST_BACK} |-> !clk_en_r);
+
+  // The least gap leaves room for a request before the timeout
+  a_timeout_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_HS_SWITCH |-> timeout_r > HDR_GAP_W'(step_r));
 
   a_test_mode_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,7 +4,8 @@ module psn_scan_node
   import psn_pkg::*;
 #(
     parameter int unsigned W = 16,
-    parameter int unsigned N_CH = 8
+    parameter int unsigned N_CH = 8,
+    parameter int unsigned MUX_SETTLE = MUX_SETTLE_DEFAULT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -70,7 +71,9 @@ module psn_scan_node
   logic cap_hs_r;
   logic [MODE_SETTLE_W-1:0] settle_r;
   logic ctrl_wr;
+  logic status_wr;
   logic leave;
+  logic fail_kept;
 
   // Parts
   logic load_cfg_ok;
@@ -145,7 +148,8 @@ module psn_scan_node
 
   // Register writes
   assign ctrl_wr = wr_en && wr_idx == NREG_CTRL;
-  assign leave   = ctrl_wr && !wr_data[CTRL_TEST_MODE_BIT] && test_mode_r;
+  assign status_wr = wr_en && wr_idx == NREG_STATUS;
+  assign leave = ctrl_wr && !wr_data[CTRL_TEST_MODE_BIT] && test_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -192,8 +196,7 @@ module psn_scan_node
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) status_r <= '0;
-    else if (wr_en && wr_idx == NREG_STATUS)
-      status_r <= (status_r & ~wr_data[NSTAT_W-1:0]) | status_set;
+    else if (status_wr) status_r <= (status_r & ~wr_data[NSTAT_W-1:0]) | status_set;
     else status_r <= status_r | status_set;
   end
 
@@ -222,6 +225,9 @@ module psn_scan_node
       default: ;
     endcase
   end
+
+  // A fail in the cycle that clears FAIL is a first fail again
+  assign fail_kept = status_r[NSTAT_FAIL] && !(status_wr && wr_data[NSTAT_FAIL]);
 
   psn_scan_slice #(
       .W   (W),
@@ -253,7 +259,7 @@ module psn_scan_node
       .o_si               (o_si),
       .o_shift            (shift),
       .i_fail_count_clear (wr_en && wr_idx == NREG_FAIL_COUNT),
-      .i_fail_flag        (status_r[NSTAT_FAIL]),
+      .i_fail_kept        (fail_kept),
       .o_fail             (fail),
       .o_fail_count       (fail_count),
       .o_first_fail_load  (first_fail_load),
@@ -262,7 +268,9 @@ module psn_scan_node
       .o_load_active      (load_active)
   );
 
-  psn_scan_capture u_capture (
+  psn_scan_capture #(
+      .MUX_SETTLE(MUX_SETTLE)
+  ) u_capture (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
       .i_sof              (sof),
@@ -274,6 +282,7 @@ module psn_scan_node
       .o_load_take        (load_take),
       .i_ctrl_wr          (ctrl_wr),
       .i_ctrl_wr_test_mode(wr_data[CTRL_TEST_MODE_BIT]),
+      .i_ctrl_wr_enable   (wr_data[CTRL_ENABLE_BIT]),
       .i_test_mode        (test_mode_r),
       .i_enable           (enable_r),
       .i_cap_hs           (cap_hs_r),
@@ -303,6 +312,10 @@ module psn_scan_node
   a_load_header_good :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       load_take |-> hdr_vld && hdr_type == FRAME_LOAD && hdr_k != '0);
+
+  // Every WRITE cuts an open LOAD first, so a load sees SLICE and MODE as they were at its header
+  a_no_write_in_load :
+  assert property (@(posedge i_clk) disable iff (!rst_n) wr_en |-> !load_active);
 
   a_no_repair_status :
   assert property (@(posedge i_clk) disable iff (!rst_n) !status_r[NSTAT_SHIFT_OVERRUN]);

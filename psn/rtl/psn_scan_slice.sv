@@ -2,7 +2,8 @@
 // out of the word, loads the scan-in register and asks for a shift pulse when a packet's scan-in
 // field is complete, and writes the unload response bits into the word. Each field is located by
 // shift amounts and channel masks computed one word ahead from the frame engine's next position.
-// Compare results are applied in t + 3 from a short token pipeline and a FIFO of complete fields.
+// Compare results are applied in t + 3, or once the care field is complete, from a short token
+// pipeline and a FIFO of complete fields.
 module psn_scan_slice
   import psn_pkg::*;
 #(
@@ -47,7 +48,7 @@ module psn_scan_slice
 
     // Results
     input  logic                 i_fail_count_clear,
-    input  logic                 i_fail_flag,
+    input  logic                 i_fail_kept,
     output logic                 o_fail,
     output logic [COUNT16_W-1:0] o_fail_count,
     output logic [COUNT16_W-1:0] o_first_fail_load,
@@ -144,6 +145,9 @@ module psn_scan_slice
   logic                      field_end      [    FIELDS];
   logic  [         N_CH-1:0] si_r;
   logic  [         N_CH-1:0] so_r;
+  logic                      pulse_r;
+  logic                      resp_end;
+  logic                      resp_wait_r;
   logic  [        PKT_W-1:0] end_pkt;
 
   // Compare pipeline
@@ -308,8 +312,27 @@ module psn_scan_slice
 
   assign o_si = si_r;
 
-  // Chain scan-outs of the last cycle
-  always_ff @(posedge i_clk) so_r <= i_so;
+  // Unload responses still to go out after their pulse. A word holds response bits of one packet
+  // at most, and packet k's response ends no later than packet k + 1's scan-in.
+  assign resp_end = field_end[F_EX] && unload_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pulse_r <= 1'b0;
+      resp_wait_r <= 1'b0;
+    end else begin
+      pulse_r <= o_shift;
+      if (i_load_take || i_trunc) resp_wait_r <= 1'b0;
+      else if (o_shift && unload_r) resp_wait_r <= resp_wait_r || !resp_end;
+      else if (resp_end) resp_wait_r <= 1'b0;
+    end
+  end
+
+  // Chain scan-outs of the last cycle. After a pulse we keep those of the pulse cycle until the
+  // packet's response has gone out, because idle cycles can delay its words past the pulse.
+  always_ff @(posedge i_clk) begin
+    if (!resp_wait_r || pulse_r) so_r <= i_so;
+  end
 
   // Unload insertion
   assign o_ins_mask = word_on && unload_r ? ins_cur_r | ins_nxt_r : '0;
@@ -392,7 +415,7 @@ module psn_scan_slice
       if (i_fail_count_clear) fail_count_r <= '0;
       else if (o_fail && fail_count_r != COUNT_MAX) fail_count_r <= fail_count_r + COUNT16_W'(1);
 
-      if (o_fail && !i_fail_flag) begin
+      if (o_fail && !i_fail_kept) begin
         first_load_r   <= cmp_load_r;
         first_packet_r <= cmp_pkt_r;
       end

@@ -107,7 +107,6 @@ package psn_pkg;
 
   // Default cycles a scan node keeps the clock select stable, enough for a 100 MHz core clock
   localparam int unsigned MUX_SETTLE_DEFAULT = 12;
-  localparam int unsigned MUX_SETTLE = 4;
 
   // Quiet acknowledge cycles that end the wait after a timeout or RESET
   localparam int unsigned ACK_QUIET = 4;

@@ -1,9 +1,10 @@
-// One scan node against a cycle predictor, for one W and N_CH
+// One scan node against a cycle predictor, for one W, N_CH and MUX_SETTLE
 module scan_node_bench
   import psn_pkg::*;
 #(
     parameter int unsigned W = 16,
     parameter int unsigned N_CH = 8,
+    parameter int unsigned MUX_SETTLE = MUX_SETTLE_DEFAULT,
     parameter int unsigned SEED = 1
 ) (
     input  logic clk,
@@ -16,6 +17,7 @@ module scan_node_bench
   localparam int HW = 32 / W;
   localparam int LHW = 64 / W;
   localparam int NONE = -1;
+  localparam int MS = MUX_SETTLE;
 
   // ---------------------------------------------------------------------------------------------
   // Stimulus and expected values, indexed by cycle
@@ -51,6 +53,10 @@ module scan_node_bench
   int n_pulses, n_fails, n_unload_words, n_single, n_handshake, n_timeouts, n_resets_cap;
   int n_truncs, n_answers, n_busy, n_cfg, n_overruns, n_hdr_err;
 
+  // Coverage of the directed cases
+  int n_hs_least, n_hs_short, n_ack_before, n_ack_at, n_ack_after, n_unload_held;
+  int n_ff_older, n_ff_cleared, n_count_write, n_tm_clear_hs, n_en_clear;
+
   // ---------------------------------------------------------------------------------------------
   // Random numbers
   // ---------------------------------------------------------------------------------------------
@@ -85,14 +91,13 @@ module scan_node_bench
 
   function automatic bit [63:0] header(input int t, input int a, input int field);
     bit [63:0] h = '0;
-    h[3:0] = 4'(t);
-    h[9:4] = 6'(a);
+    h[3:0]   = 4'(t);
+    h[9:4]   = 6'(a);
     h[29:10] = 20'(field);
     return h;
   endfunction
 
-  function automatic bit [63:0] load_header(input int a, input bit first, input int k,
-                                            input int p);
+  function automatic bit [63:0] load_header(input int a, input bit first, input int k, input int p);
     bit [63:0] h = '0;
     h[3:0] = 4'(FRAME_LOAD);
     h[9:4] = 6'(a);
@@ -104,8 +109,8 @@ module scan_node_bench
   endfunction
 
   task automatic put_word(input bit sof, input logic [W-1:0] data);
-    st_vld[wc] = 1'b1;
-    st_sof[wc] = sof;
+    st_vld[wc]  = 1'b1;
+    st_sof[wc]  = sof;
     st_data[wc] = data;
     wc++;
     if (chance(gap_pct)) wc += range(1, 3);
@@ -163,7 +168,7 @@ module scan_node_bench
   bit [5:0] m_addr;
   bit m_addr_vld;
   bit m_tm, m_en;
-  bit [7:0] m_status;
+  bit [ 7:0] m_status;
   bit [11:0] m_off;
   bit [4:0] m_nsi, m_nso;
   bit [1:0] m_resp;
@@ -213,7 +218,7 @@ module scan_node_bench
       0: v = {16'h5053, 8'(N_CH), 8'd1};
       1: begin
         v[5:0] = m_addr;
-        v[8] = m_addr_vld;
+        v[8]   = m_addr_vld;
       end
       2: v[1:0] = {m_en, m_tm};
       3: v[7:0] = m_status;
@@ -251,14 +256,14 @@ module scan_node_bench
   function automatic void after_quiet(input int from, input int s);
     int b = quiet_end(from);
     set_at(set_sel, b + 1, 0);
-    set_at(set_se, b + 5, 1);
-    m_busy_until = b + 4 + s;
+    set_at(set_se, b + 1 + MS, 1);
+    m_busy_until = b + MS + s;
   endfunction
 
   function automatic void start_capture(input int h, input int g);
     int s = m_settle;
-    m_cap_h = h;
-    m_cap_s = s;
+    m_cap_h  = h;
+    m_cap_s  = s;
     m_cap_hs = m_hs;
     set_at(set_se, h + 1, 0);
     if (!m_hs) begin
@@ -268,8 +273,8 @@ module scan_node_bench
       set_at(set_se, h + 2 + s, 1);
       m_cap_end = h + 1 + 2 * s;
     end else begin
-      int c = h + 5 + s;
-      int t = h + g - s;
+      int c = h + 1 + s + MS;
+      int t = h + g - s - MS - 7;
       int q = MAXC;
       int a = MAXC;
       n_handshake++;
@@ -286,14 +291,13 @@ module scan_node_bench
           break;
         end
       end
-      if (q <= t) begin
-        set_at(set_req, q, 1);
-        set_at(set_en, q, 1);
-      end
+      if (g == 2 * s + 2 * MS + 9) n_hs_least++;
+      if (q <= t) set_at(set_req, q, 1);
       if (a <= t) begin
         int b = MAXC;
+        if (a == t - 1) n_ack_before++;
+        if (a == t) n_ack_at++;
         set_at(set_req, a + 1, 0);
-        set_at(set_en, a + 1, 0);
         for (int x = a + 1; x < MAXC; x++) begin
           if (ack_s(x) == 0) begin
             b = x;
@@ -301,12 +305,12 @@ module scan_node_bench
           end
         end
         set_at(set_sel, b + 1, 0);
-        set_at(set_se, b + 5, 1);
-        m_cap_end = b + 4 + s;
+        set_at(set_se, b + 1 + MS, 1);
+        m_cap_end = b + MS + s;
       end else begin
         n_timeouts++;
+        if (a == t + 1) n_ack_after++;
         set_at(set_req, t + 1, 0);
-        set_at(set_en, t + 1, 0);
         status_event(t, NSTAT_CAP_TIMEOUT);
         m_timeout_at = t;
         m_cap_end = t;
@@ -326,7 +330,6 @@ module scan_node_bench
       m_busy_until = r + m_cap_s;
     end else begin
       set_at(set_req, r + 1, 0);
-      set_at(set_en, r + 1, 0);
       after_quiet(r + 1, m_cap_s);
     end
   endfunction
@@ -339,8 +342,9 @@ module scan_node_bench
   endfunction
 
   function automatic void test_mode_change(input int w, input bit on);
+    if (!on && running(w) && m_cap_hs) n_tm_clear_hs++;
     cancel_after(w);
-    m_window_until = w + 6 + m_settle;
+    m_window_until = w + 2 + MS + m_settle;
     m_cap_end = -1;
     m_busy_until = -1;
     if (on) begin
@@ -354,7 +358,7 @@ module scan_node_bench
       set_at(set_en, w + 1, 0);
       set_at(set_req, w + 1, 0);
       set_at(set_sel, w + 2, 1);
-      set_at(set_en, w + 6, 1);
+      set_at(set_en, w + 2 + MS, 1);
       if (w + 1 < MAXC) set_si[w+1] = 0;
     end
   endfunction
@@ -383,11 +387,14 @@ module scan_node_bench
       endcase
     end
     if (eff_fail[e]) begin
-      if (!old[NSTAT_FAIL]) begin
+      if (!old[NSTAT_FAIL] || eff_clr[e][NSTAT_FAIL]) begin
         m_ff_load = eff_fail_load[e];
         m_ff_pkt  = eff_fail_pkt[e];
+        if (old[NSTAT_FAIL]) n_ff_cleared++;
+        if (eff_fail_load[e] != m_load_index) n_ff_older++;
       end
-      if (!(eff_wr[e] && eff_wr_idx[e] == 6) && m_fail_count < 65535) m_fail_count++;
+      if (eff_wr[e] && eff_wr_idx[e] == 6) n_count_write++;
+      else if (m_fail_count < 65535) m_fail_count++;
     end
     m_status = (m_status & ~eff_clr[e]) | eff_set[e];
   endfunction
@@ -412,22 +419,6 @@ module scan_node_bench
     int total = l_k * l_p;
     for (int b = 0; b < W; b++) if (base + b < total) l_bits.push_back(data[b]);
 
-    // Unload insertion
-    if (l_resp == 2 && l_nso != 0) begin
-      bit touched = 1'b0;
-      for (int b = 0; b < W; b++) begin
-        int gb = base + b;
-        int q;
-        if (gb >= total) break;
-        q = gb % l_p;
-        if (q >= l_o + l_nsi && q < l_o + l_nsi + l_nso) begin
-          data[b] = st_so[c-1][q-l_o-l_nsi];
-          touched = 1'b1;
-        end
-      end
-      if (touched) n_unload_words++;
-    end
-
     // Scan-in fields complete in this word
     while (l_si_next < l_k && l_bits.size() >= l_si_next * l_p + l_o + l_nsi) begin
       longint si = 0;
@@ -438,6 +429,32 @@ module scan_node_bench
       l_t.push_back(c);
       n_pulses++;
       l_si_next++;
+    end
+
+    // Unload insertion, from the cycle before the word or the pulse cycle if that is earlier
+    if (l_resp == 2 && l_nso != 0) begin
+      bit touched = 1'b0;
+      for (int b = 0; b < W; b++) begin
+        int gb = base + b;
+        int q;
+        int pk;
+        int src;
+        if (gb >= total) break;
+        q  = gb % l_p;
+        pk = gb / l_p;
+        if (q >= l_o + l_nsi && q < l_o + l_nsi + l_nso) begin
+          if (pk >= l_t.size()) begin
+            $display("W=%0d N_CH=%0d: response bit of packet %0d before its pulse", W, N_CH, pk);
+            errors++;
+            break;
+          end
+          src = l_t[pk] + 1 < c - 1 ? l_t[pk] + 1 : c - 1;
+          data[b] = st_so[src][q-l_o-l_nsi];
+          if (src < c - 1 && st_so[src][q-l_o-l_nsi] != st_so[c-1][q-l_o-l_nsi]) n_unload_held++;
+          touched = 1'b1;
+        end
+      end
+      if (touched) n_unload_words++;
     end
 
     // Compare fields complete in this word
@@ -481,10 +498,10 @@ module scan_node_bench
       m_in_frame = 1'b0;
       return;
     end
-    m_type = t;
+    m_type  = t;
     m_bcast = m_hdr[9:4] == 6'd63;
-    m_mine = m_bcast || (m_addr_vld && m_hdr[9:4] == m_addr);
-    m_reg = m_hdr[17:10];
+    m_mine  = m_bcast || (m_addr_vld && m_hdr[9:4] == m_addr);
+    m_reg   = m_hdr[17:10];
     m_pay_n = 0;
     case (t)
       FRAME_ENUM, FRAME_WRITE, FRAME_READ: m_pay_words = HW;
@@ -494,7 +511,7 @@ module scan_node_bench
     m_in_frame = m_pay_words != 0;
 
     if (t == FRAME_LOAD && m_mine || t == FRAME_CAPTURE) begin
-      int least = 2 * m_settle + (m_hs ? 5 : 1);
+      int least = 2 * m_settle + (m_hs ? 2 * MS + 9 : 1);
       if (h <= m_window_until) begin
         status_event(h, NSTAT_BUSY_ERR);
         n_busy++;
@@ -505,6 +522,7 @@ module scan_node_bench
       end else if (t == FRAME_CAPTURE) begin
         if (g < least) begin
           status_event(h, NSTAT_CFG_ERR);
+          if (m_hs && g == least - 1) n_hs_short++;
           n_cfg++;
         end else begin
           start_capture(h, g);
@@ -522,7 +540,7 @@ module scan_node_bench
         l_resp = m_resp;
         l_bits.delete();
         l_t.delete();
-        l_si_next = 0;
+        l_si_next  = 0;
         l_fld_next = 0;
         if (m_hdr[10]) m_load_index = 0;
         else if (m_load_index < 65535) m_load_index++;
@@ -585,7 +603,12 @@ module scan_node_bench
             eff_wr_idx[c] = m_reg;
             eff_wr_data[c] = m_word;
             if (m_reg == 3) eff_clr[c] = m_word[7:0];
-            if (m_reg == 2 && m_word[0] != m_tm) test_mode_change(c, m_word[0]);
+            if (m_reg == 2 && m_word[0] != m_tm) begin
+              test_mode_change(c, m_word[0]);
+            end else if (m_reg == 2 && !m_word[1] && running(c)) begin
+              n_en_clear++;
+              reset_frame(c);
+            end
           end
         end
         FRAME_READ:
@@ -623,10 +646,10 @@ module scan_node_bench
     set_at(set_tm, a + 1, 0);
     set_si[a+1] = 0;
     for (int e = a; e < MAXC; e++) begin
-      eff_set[e] = '0;
-      eff_clr[e] = '0;
+      eff_set[e]  = '0;
+      eff_clr[e]  = '0;
       eff_fail[e] = 1'b0;
-      eff_wr[e] = 1'b0;
+      eff_wr[e]   = 1'b0;
     end
     m_in_frame = 1'b0;
     m_in_hdr = 1'b0;
@@ -669,9 +692,13 @@ module scan_node_bench
     g_resp = range(0, 9) < 5 ? 1 : chance(60) ? 2 : 0;
     if (chance(3)) g_resp = 3;
     if (chance(3)) g_nsi = 0;
-    put_write(chance(50) ? 63 : my_addr, 4, {3'b0, 5'(g_nso), 3'b0, 5'(g_nsi), 4'b0, 12'(g_off)});
     g_settle = range(0, 7);
     g_hs = chance(40);
+    write_config(chance(50) ? 63 : my_addr);
+  endtask
+
+  task automatic write_config(input int slice_addr);
+    put_write(slice_addr, 4, {3'b0, 5'(g_nso), 3'b0, 5'(g_nsi), 4'b0, 12'(g_off)});
     put_write(my_addr, 5, {21'b0, 3'(g_settle), 3'b0, g_hs, 2'b0, 2'(g_resp)});
   endtask
 
@@ -695,7 +722,7 @@ module scan_node_bench
 
   task automatic do_capture();
     int h;
-    int least = 2 * g_settle + (g_hs ? 5 : 1);
+    int least = 2 * g_settle + (g_hs ? 2 * MS + 9 : 1);
     int g = chance(10) ? least - 1 : least + range(0, 30);
     bit reset_mid = chance(20);
     if (g < 0) g = 0;
@@ -705,11 +732,17 @@ module scan_node_bench
     while (!st_vld[h]) h--;
     if (g_hs) begin
       // The acknowledge in time, late or never, and always low again
-      int rise = chance(70) ? h + g_settle + 7 + range(0, 6) : h + g + range(-3, 6);
+      int rise = chance(
+          70
+      ) ? h + g_settle + MS + range(
+          0, 8
+      ) : h + g - g_settle - MS - 9 + range(
+          -3, 3
+      );
       int fall = rise + range(1, 8);
       if (chance(90)) for (int x = rise; x < fall && x < MAXC; x++) st_ack[x] = 1'b1;
       wc = h + g + 1;
-      if (!reset_mid && wc < fall + 12 + g_settle) wc = fall + 12 + g_settle;
+      if (!reset_mid && wc < fall + 8 + MS + g_settle) wc = fall + 8 + MS + g_settle;
     end else begin
       wc = h + g + 1;
     end
@@ -738,7 +771,7 @@ module scan_node_bench
     w = last_word();
     if (chance(60)) begin
       // A header that ends on either side of the window's end, or inside it
-      int h = chance(70) ? w + 6 + g_settle + range(0, 1) : w + range(1, 6 + g_settle);
+      int h = chance(70) ? w + 2 + MS + g_settle + range(0, 1) : w + range(1, 2 + MS + g_settle);
       bit load = chance(50);
       wc = h - ((load ? LHW : HW) - 1);
       if (wc <= w) wc = w + 1;
@@ -747,7 +780,118 @@ module scan_node_bench
       else do_capture();
       gap_pct = keep;
     end
-    wc += 8 + g_settle;
+    wc += 4 + MS + g_settle;
+  endtask
+
+  // A handshake capture with gap g whose acknowledge is seen (ack_s) from cycle c + offset, or
+  // from cycle T + offset, for four cycles
+  task automatic handshake_capture(input int g, input bit from_timeout, input int offset);
+    int h;
+    int a;
+    put_short(FRAME_CAPTURE, 63, g, 1'b0, '0, 1'b0);
+    h = last_word();
+    a = from_timeout ? h + g - g_settle - MS - 7 : h + 1 + g_settle + MS;
+    a += offset;
+    for (int x = a - 2; x < a + 2; x++) st_ack[x] = 1'b1;
+    wc = a + 16 + MS + g_settle;
+    if (wc <= h + g) wc = h + g + 1;
+  endtask
+
+  // A compare load of K packets of P = W bits with gap_pct at 0, so that packet j's word is on
+  // the input in a known cycle t_j. Every packet fails on purpose.
+  task automatic failing_load(input int k);
+    bit bits[$];
+    int start = wc;
+    push_value(bits, with_parity(load_header(63, 1'b0, k, W), 1'b1, 1'b0), 64);
+    for (int j = 0; j < k; j++) begin
+      int t = start + LHW + j;
+      logic [W-1:0] word = W'(rnd());
+      for (int i = 0; i < g_nso; i++) begin
+        word[g_nsi+i] = ~st_so[t+1][i];
+        word[g_nsi+g_nso+i] = 1'b1;
+      end
+      for (int b = 0; b < W; b++) bits.push_back(word[b]);
+    end
+    put_bits(bits, -1);
+  endtask
+
+  // Directed cases for the capture timing, unload holds, first fail and stopped captures
+  task automatic directed_cases();
+    int keep = gap_pct;
+    int least;
+    int h;
+    gap_pct = 0;
+
+    // Handshake at the least gap, one below it, and acknowledges around the timeout
+    g_nsi = 1;
+    g_nso = 1;
+    g_off = 0;
+    g_resp = 0;
+    g_hs = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      g_settle = i == 0 ? 0 : range(1, 7);
+      write_config(my_addr);
+      least = 2 * g_settle + 2 * MS + 9;
+      handshake_capture(least, 1'b0, 1);
+      put_short(FRAME_CAPTURE, 63, least - 1, 1'b0, '0, 1'b0);
+      wc += 4;
+      for (int offset = -1; offset <= 1; offset++) handshake_capture(least + 20, 1'b1, offset);
+    end
+
+    // Unload with idle cycles between the scan-in and response words. The response field starts
+    // a word, so packet 0 always has its response in a later word than its scan-in.
+    g_nsi  = range(1, N_CH);
+    g_nso  = N_CH;
+    g_off  = W - g_nsi;
+    g_resp = 2;
+    g_hs   = 1'b0;
+    write_config(my_addr);
+    for (int i = 0; i < 6; i++) begin
+      gap_pct = 100;
+      do_load(1'b0);
+      gap_pct = 0;
+      wc += 4;
+    end
+
+    // FIRST_FAIL of back-to-back loads, and a fail in the cycle that clears FAIL or FAIL_COUNT
+    g_off  = 0;
+    g_nsi  = 1;
+    g_nso  = N_CH < (W - 1) / 2 ? N_CH : (W - 1) / 2;
+    g_resp = 1;
+    write_config(my_addr);
+    for (int i = 0; i < 3; i++) begin
+      put_write(my_addr, 3, 32'h40);
+      failing_load(1);
+      failing_load(2);
+      put_read(my_addr, 7);
+      put_read(my_addr, 8);
+      if (W == 32) begin
+        for (int index = 3; index <= 6; index += 3) begin
+          failing_load(1);
+          wc++;
+          put_write(my_addr, index, index == 3 ? 32'h40 : 32'h0);
+          put_read(my_addr, 7);
+          put_read(my_addr, 6);
+        end
+      end
+    end
+
+    // TEST_MODE or ENABLE cleared during a capture
+    for (int i = 0; i < 4; i++) begin
+      g_hs = i != 3;
+      g_settle = range(2, 7);
+      write_config(my_addr);
+      least = 2 * g_settle + (g_hs ? 2 * MS + 9 : 1);
+      put_short(FRAME_CAPTURE, 63, least + 40, 1'b0, '0, 1'b0);
+      h = last_word();
+      if (i == 1) for (int x = h + g_settle + MS; x < h + g_settle + MS + 30; x++) st_ack[x] = 1'b1;
+      wc = g_hs ? h + g_settle + MS + 4 : h + 1;
+      put_write(my_addr, 2, i < 2 ? 32'd2 : 32'd1);
+      wc += 40 + MS;
+      enter_test_mode();
+    end
+
+    gap_pct = keep;
   endtask
 
   task automatic build_program();
@@ -769,6 +913,8 @@ module scan_node_bench
     enter_test_mode();
     put_read(my_addr, 3);
     put_write(my_addr, 3, 32'hFF);
+    directed_cases();
+    configure();
     gap_pct = 20;
 
     ops = 500;
@@ -799,8 +945,8 @@ module scan_node_bench
       end else if (pick < 84) begin
         bit bits[$];
         int t = chance(50) ? range(7, 15) : range(1, 6);
-        push_value(bits, with_parity(header(t, 63, range(0, 255)), t == FRAME_LOAD,
-                                     chance(70)), t == FRAME_LOAD ? 64 : 32);
+        push_value(bits, with_parity(header(t, 63, range(0, 255)), t == FRAME_LOAD, chance(70)),
+                   t == FRAME_LOAD ? 64 : 32);
         put_bits(bits, -1);
       end else if (pick < 86) begin
         int count = chance(50) ? range(60, 63) : range(0, 61);
@@ -820,7 +966,7 @@ module scan_node_bench
         put_write(my_addr, 2, 32'(range(0, 3)));
         wc += 8;
         put_write(my_addr, 2, 32'd3);
-        wc += 8 + g_settle;
+        wc += 4 + MS + g_settle;
       end else begin
         configure();
       end
@@ -851,8 +997,9 @@ module scan_node_bench
   logic test_mode;
 
   psn_scan_node #(
-      .W   (W),
-      .N_CH(N_CH)
+      .W         (W),
+      .N_CH      (N_CH),
+      .MUX_SETTLE(MUX_SETTLE)
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -922,12 +1069,12 @@ module scan_node_bench
     end
 
     // Drive and compare
-    e_se = 0;
-    e_en = 1;
+    e_se  = 0;
+    e_en  = 1;
     e_sel = 1;
     e_req = 0;
-    e_tm = 0;
-    e_si = 0;
+    e_tm  = 0;
+    e_si  = 0;
     for (cyc = 0; cyc < last_cycle; cyc++) begin
       @(posedge clk);
       #1;
@@ -966,6 +1113,16 @@ module scan_node_bench
         n_handshake == 0 || n_timeouts == 0 || n_resets_cap == 0 || n_truncs == 0 ||
         n_answers == 0 || n_busy == 0 || n_cfg == 0 || n_hdr_err == 0) begin
       $display("W=%0d N_CH=%0d: an event class was never predicted", W, N_CH);
+      errors++;
+    end
+    $display(
+        "W=%0d N_CH=%0d MUX_SETTLE=%0d: least handshake %0d, one below %0d, acknowledge before, at and after T %0d %0d %0d, held unload bits %0d, older first fails %0d, first fails while FAIL clears %0d, FAIL_COUNT writes with a fail %0d, test mode cleared in handshake %0d, ENABLE cleared in capture %0d",
+        W, N_CH, MS, n_hs_least, n_hs_short, n_ack_before, n_ack_at, n_ack_after, n_unload_held,
+        n_ff_older, n_ff_cleared, n_count_write, n_tm_clear_hs, n_en_clear);
+    if (n_hs_least == 0 || n_hs_short == 0 || n_ack_before == 0 || n_ack_at == 0 ||
+        n_ack_after == 0 || n_unload_held == 0 || n_tm_clear_hs == 0 || n_en_clear == 0 ||
+        (W == 32 && (n_ff_older == 0 || n_ff_cleared == 0 || n_count_write == 0))) begin
+      $display("W=%0d N_CH=%0d: a directed case was never predicted", W, N_CH);
       errors++;
     end
     done = 1'b1;

@@ -1,4 +1,4 @@
-// Unit test of the scan node at both bus widths and three channel counts
+// Unit test of the scan node at both bus widths, three channel counts and two settle times
 module tb_scan_node;
 
   localparam int BENCHES = 6;
@@ -6,7 +6,7 @@ module tb_scan_node;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  bit done[BENCHES];
+  bit done  [BENCHES];
   int errors[BENCHES];
   int checks[BENCHES];
 
@@ -22,10 +22,11 @@ module tb_scan_node;
   );
 
   scan_node_bench #(
-      .W   (16),
-      .N_CH(8),
-      .SEED(12)
-  ) u_w16_ch8 (
+      .W         (16),
+      .N_CH      (8),
+      .MUX_SETTLE(7),
+      .SEED      (12)
+  ) u_w16_ch8_settle7 (
       .clk   (clk),
       .done  (done[1]),
       .errors(errors[1]),
@@ -66,10 +67,11 @@ module tb_scan_node;
   );
 
   scan_node_bench #(
-      .W   (32),
-      .N_CH(16),
-      .SEED(23)
-  ) u_w32_ch16 (
+      .W         (32),
+      .N_CH      (16),
+      .MUX_SETTLE(7),
+      .SEED      (23)
+  ) u_w32_ch16_settle7 (
       .clk   (clk),
       .done  (done[5]),
       .errors(errors[5]),
