@@ -356,8 +356,10 @@ high from *w* + 2. A WRITE that changes it from 1 to 0 gives ``o_test_mode`` low
 ``o_clk_en`` low from *w* + 1, ``o_clk_sel_func`` high from *w* + 2 and ``o_clk_en`` high from
 *w* + 2 + ``MUX_SETTLE``. After either change, a LOAD for the node or a CAPTURE whose header ends
 in cycles *w* + 1 to *w* + 2 + ``MUX_SETTLE`` + *S*, with *S* as it is in cycle *w*, is ignored
-with ``BUSY_ERR``. Clearing ``TEST_MODE`` or ``ENABLE`` during a load or capture ends it as a RESET
-in cycle *w* would (see RESET), and then the exit sequence above drives the outputs. A node drives
+with ``BUSY_ERR``. Clearing ``TEST_MODE`` or ``ENABLE`` during a capture, or while pulses and compares
+of a cut load are still due, ends it as a RESET in cycle *w* would (see RESET), and, if
+``TEST_MODE`` was cleared, the exit sequence above then drives the outputs. Packets whose
+scan-in ended before the WRITE's ``sof`` still get their pulse and compare. A node drives
 the functional values from the cycle after ``i_rst_n`` is first low.
 
 LOAD
