@@ -9,6 +9,7 @@ module psn_ring
     parameter int unsigned MAX_RING_LATENCY = 96,
     parameter int unsigned EXTRA_STAGES = 0,
     parameter int unsigned EXTRA_NODES = 0,
+    parameter int unsigned MUX_SETTLE = MUX_SETTLE_DEFAULT,
     localparam int unsigned DATA_W = 32,
     localparam int unsigned FUSE_ADDR_W = 8,
     localparam int unsigned SCAN_NODES = 4,
@@ -160,8 +161,9 @@ module psn_ring
     logic [CHANNELS-1:0] si;
 
     psn_scan_node #(
-        .W   (W),
-        .N_CH(CHANNELS)
+        .W         (W),
+        .N_CH      (CHANNELS),
+        .MUX_SETTLE(MUX_SETTLE)
     ) u_node (
         .i_clk         (i_clk),
         .i_rst_n       (node_rst_n[j]),
@@ -240,8 +242,9 @@ module psn_ring
 
     /* verilator lint_off PINCONNECTEMPTY */
     psn_scan_node #(
-        .W   (W),
-        .N_CH(EXTRA_CHANNELS)
+        .W         (W),
+        .N_CH      (EXTRA_CHANNELS),
+        .MUX_SETTLE(MUX_SETTLE)
     ) u_node (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
@@ -313,8 +316,9 @@ module psn_ring
     end
   end
 
+  // The count has no value before the first edge in reset, so the check waits for that edge
   a_ring_latency :
-  assert property (@(posedge i_clk) quiet_r == QUIET_DONE
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r == QUIET_DONE
       |-> bus_vld[POINTS-1] == sent_vld_r[LATENCY-1] && bus_sof[POINTS-1] == sent_sof_r[LATENCY-1]);
 `endif
 
