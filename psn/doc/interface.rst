@@ -55,8 +55,8 @@ Build parameters
      - 96
      - host
      - Longest ring the host supports, in cycles, 12 to 125
-   * - ``NUM_NODES``, ``NUM_STAGES``
-     - 
+   * - ``EXTRA_NODES``, ``EXTRA_STAGES``
+     - 0
      - ring
      - Shape of the reference ring (see Reference ring)
 
@@ -494,9 +494,9 @@ Load
   The node takes part in a LOAD addressed to it while in test mode and enabled. Payload word *n*
   on the node's input in cycle *t_n* is shifted in during cycles *t_n* + 1 to *t_n* + *m_n*, one
   bit per cycle from bit 0, where *m_n* is the number of payload bits in the word. A payload word
-  that comes less than ``W`` cycles after the node's previous payload word (whether or not that
-  word was shifted, and for a first word, the last word of the node's previous LOAD), or while a
-  recirculating shift runs, sets ``SHIFT_OVERRUN`` and is not shifted. With
+  that comes less than ``W`` cycles after the node's previous payload word of a load that is not
+  recirculating (whether or not that word was shifted, and for a first word, the last word of the
+  node's previous LOAD), or while a recirculating shift runs, sets ``SHIFT_OVERRUN`` and is not shifted. With
   ``UPDATE``, the cycle after the last shift is an update pulse, unless the load had an overrun
   or was truncated.
 
@@ -512,9 +512,11 @@ Recirculating load (``RECIRC``)
 Commands
   A WRITE to ``RCMD`` that ends in cycle *w* gives a capture or update pulse in cycle *w* + 1.
 
-A RESET stops shifting from *r* + 1 and gives no update. Truncation sets ``TRUNC``, stops
-shifting after the bits already received (for a recirculating load, from the cycle after the
-``sof``), and gives no update.
+A RESET stops shifting from *r* + 1 and gives no update. Truncation by a ``sof`` in cycle
+*h* + *K* *P* or earlier sets ``TRUNC``, stops shifting after the bits already received (for a
+recirculating load, from the cycle after the ``sof``), and gives no update. Clearing
+``TEST_MODE`` or ``ENABLE`` during a load sets the outputs to 0 at once, so the rest of the load's
+shifts and its update never reach the chain.
 
 Test clock cell
 ---------------
@@ -923,7 +925,8 @@ Reference ring
 
 ``psn_ring`` contains the host, four scan nodes with ``N_CH`` of 8, 8, 1 and 16 (enumeration
 indices 0 to 3), two repair nodes (indices 4 and 5) and a bus stage after every node, so its ring
-latency is 12. Its parameters are ``W``, ``REPAIR_EN``, ``MAX_RING_LATENCY``, ``EXTRA_STAGES``
+latency is 12 + ``EXTRA_NODES`` + ``EXTRA_STAGES``. Its parameters are ``W``, ``REPAIR_EN``,
+``MAX_RING_LATENCY``, ``MUX_SETTLE`` (passed to every scan node), ``EXTRA_STAGES``
 (more bus stages before the return, default 0) and ``EXTRA_NODES`` (more scan nodes with
 ``N_CH`` 1 after the repair nodes, without stages, default 0). The extra nodes' core inputs are
 tied to 0 inside the ring. Together they make long rings and rings of more than 62 nodes.
