@@ -137,12 +137,13 @@ class psn_rtb_env;
     model.rb_crc = '0;
   endtask
 
-  // The first accesses after a reset, from the first cycle in which the host runs
-  task automatic after_reset();
+  // The first accesses after a reset, from the first cycle in which the host runs or one later
+  task automatic after_reset(bit first_cycle = 1'b1);
     longint unsigned access_cycle;
     bit [31:0] rdata;
     bit slverr;
-    apb.transfer(1'b1, HREG_IRQ_ENABLE, 32'hC, rdata, slverr, access_cycle, reset_end + 2);
+    apb.transfer(1'b1, HREG_IRQ_ENABLE, 32'hC, rdata, slverr, access_cycle,
+                 reset_end + (first_cycle ? 2 : 3));
     psn_rtb_report::check(!slverr, "IRQ_ENABLE write in the first cycle after reset refused");
     apb.expect_read(HREG_REPAIR_STATUS, 32'd0, '1, "REPAIR_STATUS after reset");
     apb.expect_read(HREG_ID, {HOST_ID_MAGIC, 8'(max_latency), 7'd0, repair_en, 8'(width)}, '1,

@@ -355,7 +355,7 @@ class psn_rtb_model;
       latches[repair_port(node)] = image;
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle + latency + 1;
+    run.end_cycle = run.last_word_cycle + latency + 2;
     return run;
   endfunction
 
@@ -380,7 +380,7 @@ class psn_rtb_model;
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd0);
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle + latency + 1;
+    run.end_cycle = run.last_word_cycle + latency + 2;
 
     readback_records(records);
     if (records.size() > MAX_RECORDS) begin

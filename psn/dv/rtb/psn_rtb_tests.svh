@@ -34,7 +34,7 @@ class psn_rtb_tests;
     env.set_ring(shape);
     env.preset_chains();
     env.chip_reset(1'b0);
-    env.after_reset();
+    env.after_reset(1'b0);
     env.wait_flush();
   endtask
 
