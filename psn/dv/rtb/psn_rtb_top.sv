@@ -88,6 +88,11 @@ module psn_rtb_top
         .o_rep_capture(probe.rep_capture),
         .o_rep_test_mode(probe.rep_test_mode)
     );
+
+    // The reference ring closes its return inside
+    assign probe.ret_vld = 1'b0;
+    assign probe.ret_sof = 1'b0;
+    assign ret_data = '0;
   end else begin : g_variant
     psn_rtb_variant_ring #(
         .W(W),

@@ -49,7 +49,7 @@ module psn_rtb_variant_ring
     input  logic [1:0]       i_rep_so
 );
 
-  // Bus after each part: node j drives node_bus[j], its stage stage_bus[j]
+  // Bus after each part: node j drives node_*[j], its stage stage_*[j]
   logic [7:0] node_vld;
   logic [7:0] node_sof;
   logic [7:0][W-1:0] node_data;
