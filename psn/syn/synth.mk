@@ -10,7 +10,7 @@ PSN_SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 psn-synth: $(addprefix psn-synth-,$(PSN_SYN_TOPS))
 
-psn-synth-%:
+$(addprefix psn-synth-,$(PSN_SYN_TOPS)): psn-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "psn-synth: FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	@mkdir -p $(PSN_SYN_WORK)/$*
 	TMPDIR=/tmp $(call PSN_SYN_FLOW,$*) synth
