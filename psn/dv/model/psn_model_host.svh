@@ -10,7 +10,7 @@ typedef struct {
 } psn_route_t;
 
 class psn_model_host;
-  int unsigned width;
+  int width;
   int unsigned max_latency;
   bit repair_en;
   bit [31:0] mask;
@@ -47,9 +47,11 @@ class psn_model_host;
   psn_word_t rx[$];
   psn_word_t tx[$];
 
-  // Flush
+  // Flush; a FLUSH written in cycle a stops taking from a + 1 and flushes from a + 2
   bit flushing;
+  bit flush_req;
   int unsigned idle_count;
+  bit err_event;
 
   // Registers
   bit [7:0] err;
@@ -104,7 +106,9 @@ class psn_model_host;
     rx.delete();
     tx.delete();
     flushing = 1'b1;
+    flush_req = 1'b0;
     idle_count = 0;
+    err_event = 1'b0;
     err = '0;
     irq_status = '0;
     irq_enable = '0;
@@ -126,17 +130,25 @@ class psn_model_host;
     return inflight[SRC_APB] + rx.size() < RX_DEPTH;
   endfunction
 
+  function bit taking(longint x);
+    return !flushing && !flush_req;
+  endfunction
+
+  function bit gap_running(longint x);
+    return x >= gap_first && x <= gap_last;
+  endfunction
+
   function bit apb_ready_but_credit(longint x);
-    return active_now == SRC_APB && !flushing && gap_left == 0 && tx.size() != 0;
+    return active_now == SRC_APB && taking(x) && gap_left == 0 && tx.size() != 0;
   endfunction
 
   function bit [31:0] status_word(longint x);
     bit [31:0] value = '0;
-    value[HSTAT_ACTIVE_LSB+:2] = active_now;
-    value[HSTAT_PENDING] = src_effective() != active_now;
+    value[HSTAT_ACTIVE_LSB+:2] = active_r;
+    value[HSTAT_PENDING] = src_effective() != active_r;
     value[HSTAT_FLUSHING] = flushing;
     value[HSTAT_IN_FRAME] = open;
-    value[HSTAT_GAP] = x >= gap_first && x <= gap_last;
+    value[HSTAT_GAP] = gap_running(x);
     value[HSTAT_RX_HELD] = apb_ready_but_credit(x) && !rx_credit();
     return value;
   endfunction
@@ -186,8 +198,11 @@ class psn_model_host;
     bit read_only;
     bit write_only;
     in_rst = rst.in_reset(in.rst_n);
-    active_now = open ? active_r : src_effective();
-    st_tready = !in_rst && active_now == SRC_STREAM && !flushing && gap_left == 0 && stream_credit();
+    // The owner of the ring in x + 1; a change to the pins also waits for the end of a gap
+    if (open || (src_effective() == SRC_PINS && src_effective() != active_r && gap_running(x)))
+      active_now = active_r;
+    else active_now = src_effective();
+    st_tready = active_now == SRC_STREAM && taking(x) && gap_left == 0 && stream_credit();
     pready = !in_rst;
     prdata = '0;
     pslverr = 1'b0;
@@ -202,9 +217,10 @@ class psn_model_host;
         if (!write_only) prdata = reg_read(x, in.paddr);
       end
     end
-    out.tp = in_rst ? PSN_IDLE : tp_r;
+    out.tp = tp_r;
+    out.ring = ring_r;
     out.st_tready = st_tready;
-    out.sr_tvalid = !in_rst && sr_buf.size() != 0;
+    out.sr_tvalid = sr_buf.size() != 0;
     out.sr_tdata = out.sr_tvalid ? sr_buf[0].data : '0;
     out.sr_tuser = out.sr_tvalid ? sr_buf[0].sof : 1'b0;
     out.pready = pready;
@@ -212,11 +228,11 @@ class psn_model_host;
     out.pslverr = pslverr;
     out.fuse_req = 1'b0;
     out.repair_fail = 1'b0;
-    out.irq = !in_rst && |(irq_status & irq_enable);
+    out.irq = |(irq_status & irq_enable);
   endfunction
 
   function psn_word_t ring_out();
-    return in_rst ? PSN_IDLE : ring_r;
+    return ring_r;
   endfunction
 
   function void take(longint x, psn_word_t word, bit [1:0] source);
@@ -324,12 +340,7 @@ class psn_model_host;
     case (in.paddr)
       HREG_CTRL: begin
         src = in.pwdata[1:0];
-        if (in.pwdata[HCTRL_FLUSH_BIT]) begin
-          flushing = 1'b1;
-          idle_count = 0;
-          route.delete();
-          foreach (inflight[i]) inflight[i] = 0;
-        end
+        if (in.pwdata[HCTRL_FLUSH_BIT]) flush_req = 1'b1;
       end
       HREG_ERR: err_clr = in.pwdata[7:0];
       HREG_TX_DATA, HREG_TX_DATA_SOF:
@@ -348,7 +359,7 @@ class psn_model_host;
     bit stream_take;
     bit apb_take;
     bit sr_pop;
-    bit [7:0] err_now = err;
+    bit flush_start = flush_req;
     err_set = '0;
     err_clr = '0;
     irq_set = '0;
@@ -372,7 +383,7 @@ class psn_model_host;
     if (blocked) gap_left--;
     ring_r = PSN_IDLE;
     if (pin_r.vld) begin
-      if (!flushing && active_now == SRC_PINS) begin
+      if (taking(x) && active_now == SRC_PINS) begin
         if (blocked) err_set[HERR_GAP] = 1'b1;
         take(x, pin_r, SRC_PINS);
       end else begin
@@ -389,11 +400,23 @@ class psn_model_host;
     // Stream return
     if (sr_pop) void'(sr_buf.pop_front());
 
+    if (flush_start) flush_req = 1'b0;
     apb_effects(x, in);
 
     if (flushing && idle_count >= max_latency) flushing = 1'b0;
+    if (flush_start) begin
+      flushing = 1'b1;
+      idle_count = 0;
+      route.delete();
+      foreach (inflight[i]) inflight[i] = 0;
+      open = 1'b0;
+      gap_left = 0;
+      gap_first = -1;
+      gap_last = -2;
+    end
 
-    if (err_now != 0) irq_set[IRQ_ERROR] = 1'b1;
+    if (err_event) irq_set[IRQ_ERROR] = 1'b1;
+    err_event = err_set != 0;
     err = (err & ~err_clr) | err_set;
     irq_status = (irq_status & ~irq_clr) | irq_set;
     tp_r = tp_next;

@@ -1,7 +1,7 @@
 // Bus parts: the common frame engine of every node, and the bus stage
 
 virtual class psn_model_part;
-  int unsigned width;
+  int width;
   bit [31:0] mask;
   psn_word_t out_r = PSN_IDLE;
   psn_model_reset rst;
@@ -16,8 +16,9 @@ virtual class psn_model_part;
     rst = new();
   endfunction
 
+  // Outputs are registers, so a reset shows on them from the cycle after it is first applied
   function psn_word_t bus_out();
-    return in_rst ? PSN_IDLE : out_r;
+    return out_r;
   endfunction
 
   pure virtual function void reset_state();

@@ -53,6 +53,7 @@ class psn_model_repair_node extends psn_model_node;
     rcmd_capture = 1'b0;
     rcmd_update = 1'b0;
     load_on = 1'b0;
+    last_arrival = -1000;
     shifts.delete();
     update_at = -1;
     recirc_end = -1;
@@ -88,6 +89,10 @@ class psn_model_repair_node extends psn_model_node;
     case (frame_type)
       FRAME_LOAD: begin
         if (!addressed() || !ctrl[CTRL_TEST_MODE_BIT] || !ctrl[CTRL_ENABLE_BIT]) return;
+        if (hdr[HDR_RECIRC_BIT] && (recirc_running(n + 1) || (shifts.size() != 0 && shifts[$].cycle > n))) begin
+          status_set[NSTAT_SHIFT_OVERRUN] = 1'b1;
+          return;
+        end
         load_on = 1'b1;
         load_recirc = hdr[HDR_RECIRC_BIT];
         load_update = hdr[HDR_UPDATE_BIT];
@@ -110,13 +115,19 @@ class psn_model_repair_node extends psn_model_node;
     endcase
   endfunction
 
+  function bit recirc_running(longint n);
+    return recirc_end >= 0 && n >= load_h + 1 && n <= recirc_end;
+  endfunction
+
   virtual function bit [31:0] on_load_word(longint n, longint m, bit [31:0] data);
     longint bits;
     if (!load_on) return data;
     bits = load_bits - m * width;
     if (bits > width) bits = width;
     if (load_recirc) begin
-      if (n < load_h + 1 + (m + 1) * width) begin
+      // Two words of shifted-out bits are kept
+      if (n < load_h + 1 + (m + 1) * width ||
+          (n > load_h + 1 + (m + 2) * width && (m + 2) * width < load_bits)) begin
         status_set[NSTAT_SHIFT_OVERRUN] = 1'b1;
         load_overrun = 1'b1;
         update_at = -1;
@@ -124,7 +135,7 @@ class psn_model_repair_node extends psn_model_node;
         for (int i = 0; i < bits; i++) data[i] = recirc_so[m*width+i];
       end
     end else begin
-      if (m > 0 && n < last_arrival + width) begin
+      if (n < last_arrival + width || recirc_running(n)) begin
         status_set[NSTAT_SHIFT_OVERRUN] = 1'b1;
         load_overrun = 1'b1;
       end else begin

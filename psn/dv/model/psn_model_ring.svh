@@ -1,7 +1,7 @@
 // The reference ring: host, scan nodes, repair nodes, extra nodes and bus stages
 
 class psn_model_ring;
-  int unsigned width;
+  int width;
   int unsigned extra_nodes;
   int unsigned extra_stages;
   psn_model_host host;
@@ -12,7 +12,7 @@ class psn_model_ring;
   localparam int unsigned SCAN_CHANNELS[PSN_SCAN_NODES] = '{8, 8, 1, 16};
 
   function new(int unsigned width, bit repair_en, int unsigned max_latency,
-               int unsigned extra_nodes, int unsigned extra_stages);
+               int unsigned extra_nodes, int unsigned extra_stages, int mux_settle);
     psn_model_stage stage;
     this.width = width;
     this.extra_nodes = extra_nodes;
@@ -20,7 +20,7 @@ class psn_model_ring;
     host = new(width, max_latency, repair_en);
     for (int j = 0; j < PSN_NODES; j++) begin
       if (j < PSN_SCAN_NODES) begin
-        scan[j] = new(width, SCAN_CHANNELS[j]);
+        scan[j] = new(width, SCAN_CHANNELS[j], mux_settle);
         scan[j].rst_node = j;
         parts.push_back(scan[j]);
       end else begin
@@ -33,11 +33,9 @@ class psn_model_ring;
       parts.push_back(stage);
     end
     for (int j = 0; j < int'(extra_nodes); j++) begin
-      psn_model_scan_node node = new(width, 1);
+      psn_model_scan_node node = new(width, 1, mux_settle);
       extra.push_back(node);
       parts.push_back(node);
-      stage = new(width);
-      parts.push_back(stage);
     end
     for (int j = 0; j < int'(extra_stages); j++) begin
       stage = new(width);
@@ -73,22 +71,20 @@ class psn_model_ring;
 
     for (int j = 0; j < PSN_SCAN_NODES; j++) begin
       psn_model_scan_node node = scan[j];
-      bit functional = node.in_rst;
-      out.si[j] = functional ? '0 : node.si_r;
-      out.se[j] = functional ? 1'b0 : node.se_r;
-      out.clk_en[j] = functional ? 1'b1 : node.clk_en_r;
-      out.clk_sel_func[j] = functional ? 1'b1 : node.sel_r;
-      out.cap_req[j] = functional ? 1'b0 : node.req_r;
-      out.test_mode[j] = functional ? 1'b0 : node.tm_r;
+      out.si[j] = node.si_r;
+      out.se[j] = node.se_r;
+      out.clk_en[j] = node.clk_en_r;
+      out.clk_sel_func[j] = node.sel_r;
+      out.cap_req[j] = node.req_r;
+      out.test_mode[j] = node.tm_r;
     end
     for (int r = 0; r < PSN_REPAIR_NODES; r++) begin
       psn_model_repair_node node = repair[r];
-      bit functional = node.in_rst;
-      out.rep_shift[r] = functional ? 1'b0 : node.shift_r;
-      out.rep_si[r] = functional ? 1'b0 : (node.recirc_r ? in.rep_so[r] : node.si_r);
-      out.rep_update[r] = functional ? 1'b0 : node.update_r;
-      out.rep_capture[r] = functional ? 1'b0 : node.capture_r;
-      out.rep_test_mode[r] = functional ? 1'b0 : node.tm_r;
+      out.rep_shift[r] = node.shift_r;
+      out.rep_si[r] = node.recirc_r ? in.rep_so[r] : node.si_r;
+      out.rep_update[r] = node.update_r;
+      out.rep_capture[r] = node.capture_r;
+      out.rep_test_mode[r] = node.tm_r;
     end
 
     // Every part reads its neighbour's output register of this cycle

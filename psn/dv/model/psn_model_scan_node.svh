@@ -21,6 +21,9 @@ typedef struct {
   longint    t;
   longint    e;
   bit [15:0] load_index;
+  longint    k;
+  bit [1:0]  resp;
+  int        n_so;
 } psn_packet_t;
 
 class psn_model_scan_node extends psn_model_node;
@@ -53,8 +56,11 @@ class psn_model_scan_node extends psn_model_node;
   bit ack_2;
   int unsigned quiet;
 
-  // Last test-mode change, written at the end of tm_write
+  // Last test-mode change, written at the end of tm_write, and the end of its busy window
   longint tm_write;
+  longint window_end;
+  int mux_settle;
+  bit fail_count_written;
 
   // Capture procedure
   psn_proc_e proc;
@@ -78,7 +84,9 @@ class psn_model_scan_node extends psn_model_node;
   int unsigned load_nso;
   int unsigned load_sl;
   bit [1:0] load_resp;
+  // Packets keyed by load and index, so that a LOAD can start while the last one still compares
   psn_packet_t packets[longint];
+  longint load_key;
   bit pulse_next;
   bit [15:0] pulse_si;
 
@@ -87,9 +95,10 @@ class psn_model_scan_node extends psn_model_node;
   int unsigned captures;
   int unsigned compares;
 
-  function new(int unsigned width, int unsigned n_ch);
+  function new(int unsigned width, int unsigned n_ch, int mux_settle);
     super.new(width);
     this.n_ch = n_ch;
+    this.mux_settle = mux_settle;
     node_type = NODE_TYPE_SCAN;
     reset_state();
   endfunction
@@ -119,6 +128,7 @@ class psn_model_scan_node extends psn_model_node;
     ack_2 = 1'b0;
     quiet = 0;
     tm_write = -1000;
+    window_end = -1000;
     proc = PROC_IDLE;
     proc_busy = 1'b0;
     req_on = 1'b0;
@@ -136,7 +146,7 @@ class psn_model_scan_node extends psn_model_node;
   endfunction
 
   function bit in_window(longint n);
-    return n >= tm_write + 1 && n <= tm_write + 6 + longint'(settle);
+    return n >= tm_write + 1 && n <= window_end;
   endfunction
 
   function bit idle();
@@ -157,6 +167,7 @@ class psn_model_scan_node extends psn_model_node;
 
   virtual function void reg_write(longint n, bit [7:0] index, bit [31:0] data);
     bit old_tm = ctrl[CTRL_TEST_MODE_BIT];
+    bit old_en = ctrl[CTRL_ENABLE_BIT];
     case (index)
       NREG_SLICE: begin
         offset = data[SLICE_OFFSET_LSB+:SLICE_OFFSET_W];
@@ -168,18 +179,17 @@ class psn_model_scan_node extends psn_model_node;
         cap_hs = data[MODE_CAP_HS_BIT];
         settle = data[MODE_SETTLE_LSB+:MODE_SETTLE_W];
       end
-      NREG_FAIL_COUNT: fail_count = '0;
+      NREG_FAIL_COUNT: begin
+        fail_count = '0;
+        fail_count_written = 1'b1;
+      end
       default: super.reg_write(n, index, data);
     endcase
-    if (index == NREG_CTRL && ctrl[CTRL_TEST_MODE_BIT] != old_tm) begin
+    if (index != NREG_CTRL) return;
+    if (old_tm && (!ctrl[CTRL_TEST_MODE_BIT] || (old_en && !ctrl[CTRL_ENABLE_BIT]))) stop_procedure(n);
+    if (ctrl[CTRL_TEST_MODE_BIT] != old_tm) begin
       tm_write = n;
-      if (!ctrl[CTRL_TEST_MODE_BIT]) begin
-        proc = PROC_IDLE;
-        proc_busy = 1'b0;
-        req_on = 1'b0;
-        load_on = 1'b0;
-        packets.delete();
-      end
+      window_end = n + 2 + mux_settle + settle;
     end
   endfunction
 
@@ -189,7 +199,9 @@ class psn_model_scan_node extends psn_model_node;
     if (load_on && truncating) begin
       load_on = 1'b0;
       foreach (packets[k]) begin
-        if (!packets[k].have_t || (load_resp == RESP_COMPARE && !packets[k].have_e)) cut.push_back(k);
+        if (k >= load_key &&
+            (!packets[k].have_t || packets[k].resp != RESP_COMPARE || !packets[k].have_e))
+          cut.push_back(k);
       end
       foreach (cut[i]) packets.delete(cut[i]);
     end
@@ -209,16 +221,52 @@ class psn_model_scan_node extends psn_model_node;
     return 1'b0;
   endfunction
 
+  // What a RESET does to a running procedure
+  function void stop_procedure(longint n);
+    case (proc)
+      PROC_PULSE: begin
+        proc = PROC_SETTLE;
+        proc_busy = 1'b1;
+        proc_until = n + 1 + proc_s;
+      end
+      PROC_REQUEST, PROC_ACKED: begin
+        req_on = 1'b0;
+        proc = PROC_WAIT;
+        proc_busy = 1'b1;
+        proc_wait_from = n + 1;
+      end
+      PROC_RETURN: begin
+        if (!proc_busy) begin
+          proc = PROC_WAIT;
+          proc_busy = 1'b1;
+          proc_wait_from = n + 1;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Header checks in their order: window, test mode and enable, running capture, busy
+  function bit may_start(longint n);
+    if (in_window(n)) begin
+      status_set[NSTAT_BUSY_ERR] = 1'b1;
+      return 1'b0;
+    end
+    if (!ctrl[CTRL_TEST_MODE_BIT] || !ctrl[CTRL_ENABLE_BIT]) return 1'b0;
+    if (capture_running()) return 1'b0;
+    if (busy()) begin
+      status_set[NSTAT_BUSY_ERR] = 1'b1;
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   virtual function void on_header(longint n);
     bit [15:0] gap;
     case (frame_type)
       FRAME_LOAD: begin
         if (!targeted()) return;
-        if (in_window(n) || busy()) begin
-          status_set[NSTAT_BUSY_ERR] = 1'b1;
-          return;
-        end
-        if (!ctrl[CTRL_TEST_MODE_BIT] || !ctrl[CTRL_ENABLE_BIT] || !idle()) return;
+        if (!may_start(n)) return;
         if (config_bad(psn_hdr_p(hdr))) begin
           status_set[NSTAT_CFG_ERR] = 1'b1;
           return;
@@ -232,19 +280,15 @@ class psn_model_scan_node extends psn_model_node;
         load_nso = n_so;
         load_resp = resp;
         load_sl = n_si + ((resp == RESP_COMPARE) ? 2 * n_so : (resp == RESP_UNLOAD) ? n_so : 0);
-        packets.delete();
+        load_key += 64'h1_0000_0000;
         if (hdr[HDR_FIRST_BIT]) load_index = '0;
         else if (load_index != 16'hFFFF) load_index++;
       end
       FRAME_CAPTURE: begin
-        if (in_window(n) || busy()) begin
-          status_set[NSTAT_BUSY_ERR] = 1'b1;
-          return;
-        end
-        if (!ctrl[CTRL_TEST_MODE_BIT] || !ctrl[CTRL_ENABLE_BIT] || !idle()) return;
+        if (!may_start(n)) return;
         gap = psn_hdr_gap(hdr);
         proc_s = settle;
-        if (gap < (cap_hs ? 2 * proc_s + 5 : 2 * proc_s + 1)) begin
+        if (gap < (cap_hs ? 2 * proc_s + 2 * mux_settle + 9 : 2 * proc_s + 1)) begin
           status_set[NSTAT_CFG_ERR] = 1'b1;
           return;
         end
@@ -253,35 +297,13 @@ class psn_model_scan_node extends psn_model_node;
         proc_busy = 1'b0;
         if (cap_hs) begin
           proc = PROC_REQUEST;
-          proc_t = n + gap - proc_s;
+          proc_t = n + gap - proc_s - mux_settle - 7;
           req_on = 1'b0;
         end else begin
           proc = PROC_PULSE;
         end
       end
-      FRAME_RESET: begin
-        case (proc)
-          PROC_PULSE: begin
-            proc = PROC_SETTLE;
-            proc_busy = 1'b1;
-            proc_until = n + 1 + proc_s;
-          end
-          PROC_REQUEST, PROC_ACKED: begin
-            req_on = 1'b0;
-            proc = PROC_WAIT;
-            proc_busy = 1'b1;
-            proc_wait_from = n + 1;
-          end
-          PROC_RETURN: begin
-            if (!proc_busy) begin
-              proc = PROC_WAIT;
-              proc_busy = 1'b1;
-              proc_wait_from = n + 1;
-            end
-          end
-          default: ;
-        endcase
-      end
+      FRAME_RESET: stop_procedure(n);
       default: ;
     endcase
   endfunction
@@ -295,16 +317,19 @@ class psn_model_scan_node extends psn_model_node;
     int unsigned r;
     if (!load_on) return data;
     base = m * width;
-    k = base / load_p;
+    k = load_key + base / load_p;
     p = base % load_p;
     for (int i = 0; i < int'(width); i++) begin
       bit_index = base + i;
       if (bit_index >= load_k * load_p) break;
       if (p >= load_o && p < load_o + load_sl) begin
         q = int'(p - load_o);
-        if (!packets.exists(k) && (q < load_nsi || load_resp == RESP_COMPARE)) begin
+        if (!packets.exists(k) && (q < load_nsi || load_resp != RESP_OFF)) begin
           packets[k] = '{default: '0};
           packets[k].load_index = load_index;
+          packets[k].k = k - load_key;
+          packets[k].resp = load_resp;
+          packets[k].n_so = load_nso;
         end
         if (q < load_nsi) begin
           packets[k].si[q] = data[i];
@@ -313,7 +338,7 @@ class psn_model_scan_node extends psn_model_node;
             packets[k].t = n;
             pulse_next = 1'b1;
             pulse_si = packets[k].si;
-            if (load_resp != RESP_COMPARE || load_nso == 0) packets.delete(k);
+            if (load_resp == RESP_OFF || load_nso == 0) packets.delete(k);
           end
         end else if (load_resp == RESP_COMPARE) begin
           r = q - load_nsi;
@@ -324,8 +349,11 @@ class psn_model_scan_node extends psn_model_node;
             packets[k].e = n;
           end
         end else if (load_resp == RESP_UNLOAD) begin
+          // The value before pulse k, also when idle cycles delay the word past t_k + 2
           r = q - load_nsi;
-          data[i] = so_prev[r];
+          if (packets[k].have_t && n > packets[k].t + 2) data[i] = packets[k].response[r];
+          else data[i] = so_prev[r];
+          if (q == load_sl - 1) packets.delete(k);
         end
       end
       p++;
@@ -349,19 +377,19 @@ class psn_model_scan_node extends psn_model_node;
         packets[k].response = so_now;
         packets[k].have_response = 1'b1;
       end
-      if (!packets[k].have_e || !packets[k].have_response) continue;
+      if (packets[k].resp != RESP_COMPARE || !packets[k].have_e || !packets[k].have_response) continue;
       when = packets[k].t + 3;
       if (packets[k].e + 1 > when) when = packets[k].e + 1;
       if (n != when) continue;
-      so_mask = 16'((32'd1 << load_nso) - 1);
+      so_mask = 16'((32'd1 << packets[k].n_so) - 1);
       fail = |((packets[k].response ^ packets[k].expected) & packets[k].care & so_mask);
       compares++;
       if (fail) begin
         status_set[NSTAT_FAIL] = 1'b1;
-        if (fail_count != 16'hFFFF) fail_count++;
-        if (!status[NSTAT_FAIL]) begin
+        if (fail_count != 16'hFFFF && !fail_count_written) fail_count++;
+        if (!status[NSTAT_FAIL] || status_clr[NSTAT_FAIL]) begin
           first_fail_load = packets[k].load_index;
-          first_fail_packet = 16'(k);
+          first_fail_packet = 16'(packets[k].k);
         end
       end
       done.push_back(k);
@@ -390,7 +418,7 @@ class psn_model_scan_node extends psn_model_node;
           proc = PROC_WAIT;
           proc_busy = 1'b1;
           proc_wait_from = n + 1;
-        end else if (!req_on && m >= proc_h + 5 + proc_s && !ack_s) begin
+        end else if (!req_on && m >= proc_h + 1 + proc_s + mux_settle && !ack_s) begin
           req_on = 1'b1;
           proc_q = m;
         end
@@ -407,7 +435,7 @@ class psn_model_scan_node extends psn_model_node;
           proc = PROC_RETURN;
         end
       end
-      PROC_RETURN: if (n == proc_b + 4 + proc_s) proc = PROC_IDLE;
+      PROC_RETURN: if (n == proc_b + mux_settle + proc_s) proc = PROC_IDLE;
       PROC_SETTLE: if (m >= proc_until) proc = PROC_IDLE;
       default: ;
     endcase
@@ -419,7 +447,7 @@ class psn_model_scan_node extends psn_model_node;
       si_r = '0;
       req_r = 1'b0;
       if (m >= tm_write + 2) sel_r = 1'b1;
-      clk_en_r = (m >= tm_write + 6);
+      clk_en_r = (m >= tm_write + 2 + mux_settle);
     end else if (m < tm_write + 2) begin
       tm_r = 1'b1;
       clk_en_r = 1'b0;
@@ -441,11 +469,10 @@ class psn_model_scan_node extends psn_model_node;
         PROC_REQUEST, PROC_ACKED: begin
           se_r = 1'b0;
           sel_r = (m >= proc_h + 1 + proc_s);
-          clk_en_r = req_on;
         end
         PROC_RETURN: begin
           if (m >= proc_b + 1) sel_r = 1'b0;
-          if (m >= proc_b + 5) se_r = 1'b1;
+          if (m >= proc_b + 1 + mux_settle) se_r = 1'b1;
         end
         PROC_SETTLE: se_r = 1'b1;
         default: ;
@@ -457,6 +484,7 @@ class psn_model_scan_node extends psn_model_node;
       end
     end
     pulse_next = 1'b0;
+    fail_count_written = 1'b0;
   endfunction
 
   function void set_core_inputs(bit [15:0] so, bit ack);

@@ -36,6 +36,7 @@ typedef struct {
 
 typedef struct {
   psn_word_t tp;
+  psn_word_t ring;
   bit        st_tready;
   bit        sr_tvalid;
   bit [31:0] sr_tdata;

@@ -61,7 +61,7 @@ class psn_tb_env;
     void'($urandom(seed));
     model_only = $test$plusargs("MODEL_ONLY");
     trace = $test$plusargs("TRACE");
-    model = new(width, repair_en, max_latency, extra_nodes, extra_stages);
+    model = new(width, repair_en, max_latency, extra_nodes, extra_stages, MUX_SETTLE_DEFAULT);
     scoreboard = new(width);
     for (int j = 0; j < PSN_SCAN_NODES; j++) begin
       cores[j] = new(psn_model_ring::SCAN_CHANNELS[j], 1, 12, 60);
@@ -128,6 +128,7 @@ class psn_tb_env;
     for (int r = 0; r < PSN_REPAIR_NODES; r++) in.rep_so[r] = vif.rep_so[r];
 
     out.tp = '{vif.tp_vld_o, vif.tp_sof_o, vif.tp_data_o};
+    out.ring = '{vif.ring_vld, vif.ring_sof, vif.ring_data};
     out.st_tready = vif.st_tready;
     out.sr_tvalid = vif.sr_tvalid;
     out.sr_tdata = vif.sr_tdata;
@@ -406,7 +407,7 @@ class psn_tb_env;
 
   task enter_test_mode(int unsigned node, int unsigned source = SRC_PINS);
     node_write(source, node, NREG_CTRL, 3);
-    wait_cycles(12);
+    wait_cycles(24);
   endtask
 
   function int unsigned frame_gap(psn_frame_t frame);

@@ -15,6 +15,10 @@ interface psn_tb_if (
   logic                tp_sof_o;
   logic [31:0]         tp_data_o;
 
+  logic                ring_vld;
+  logic                ring_sof;
+  logic [31:0]         ring_data;
+
   logic                st_tvalid;
   logic                st_tready;
   logic [31:0]         st_tdata;

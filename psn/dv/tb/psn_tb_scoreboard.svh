@@ -25,6 +25,11 @@ class psn_tb_scoreboard;
       expect_bits(seen.tp.sof, pred.tp.sof, "o_tp_sof");
       expect_bits(seen.tp.data, pred.tp.data, "o_tp_data");
     end
+    expect_bits(seen.ring.vld, pred.ring.vld, "o_ring_vld");
+    if (pred.ring.vld) begin
+      expect_bits(seen.ring.sof, pred.ring.sof, "o_ring_sof");
+      expect_bits(seen.ring.data, pred.ring.data, "o_ring_data");
+    end
     expect_bits(seen.st_tready, pred.st_tready, "o_st_tready");
     expect_bits(seen.sr_tvalid, pred.sr_tvalid, "o_sr_tvalid");
     if (pred.sr_tvalid) begin

@@ -46,7 +46,6 @@ task automatic psn_tb_run_load(psn_tb_env env, psn_tb_slice slices[$], int unsig
   psn_tb_report::check_eq(load.frame.size(), expected_words, {what, ": LOAD words"});
   env.exchange(source, load.frame, back);
   psn_tb_report::check_eq(back.size(), load.frame.size(), {what, ": LOAD returns whole"});
-  // Unload values follow the pulses only when the payload comes without pauses
   if (exact_unload) env.check_unload(load, back, what);
   env.wait_cycles(8);
   foreach (slices[s]) env.check_shadow(slices[s].node, what);
@@ -131,6 +130,12 @@ task automatic test_load_compare(psn_tb_env env);
   psn_tb_run_load(env, slices, 1, p, "K = 1", 1'b0, 3, 0);
   psn_tb_run_load(env, slices, k, p, "stream load", 1'b0, 0, int'(k) - 1, SRC_STREAM);
   psn_tb_run_load(env, slices, 3, p, "APB load", 1'b0, -1, -1, SRC_APB);
+
+  // Idle cycles between the scan-in and the care words delay the compare
+  env.pins.max_idle = 4;
+  psn_tb_run_load(env, slices, k, p, "pins with idle cycles", 1'b0, 2, 1);
+  psn_tb_run_load(env, slices, k, p, "pins with idle cycles again", 1'b0, 1, int'(k) - 2);
+  env.pins.max_idle = 0;
 endtask
 
 task automatic test_load_unload(psn_tb_env env);
@@ -149,6 +154,14 @@ task automatic test_load_unload(psn_tb_env env);
   psn_tb_run_load(env, slices, 1, p, "K = 1 unload");
   psn_tb_capture_all(env, slices, 1);
   psn_tb_run_load(env, slices, k, p, "stream unload", 1'b0, -1, -1, SRC_STREAM);
+
+  // Idle cycles do not change what is unloaded
+  env.pins.max_idle = 4;
+  psn_tb_run_load(env, slices, k, p, "unload with idle cycles");
+  psn_tb_capture_all(env, slices, 1);
+  psn_tb_run_load(env, slices, k, p, "unload with idle cycles after capture");
+  env.pins.max_idle = 0;
+  psn_tb_run_load(env, slices, k, p, "APB unload", 1'b0, -1, -1, SRC_APB);
 endtask
 
 // The least unload P, and one below it, where the node must refuse the LOAD
@@ -284,7 +297,7 @@ task automatic test_capture_handshake(psn_tb_env env);
     settle = $urandom_range(7, 0);
     foreach (slices[i]) env.configure(slices[i].node, slices[i], 1'b1, settle);
     psn_tb_run_load(env, slices, psn_tb_longest(env), p, $sformatf("load before handshake %0d", round));
-    psn_tb_capture_all(env, slices, 2 * settle + 40, SRC_STREAM);
+    psn_tb_capture_all(env, slices, 2 * settle + 60, SRC_STREAM);
     psn_tb_run_load(env, slices, psn_tb_longest(env), p, $sformatf("load after handshake %0d", round));
     env.node_read(SRC_PINS, 3, NREG_STATUS, status);
     psn_tb_report::check_eq(status, 0, $sformatf("no error after handshake %0d", round));

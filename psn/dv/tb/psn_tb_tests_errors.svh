@@ -133,7 +133,7 @@ task automatic test_reset_capture(psn_tb_env env);
   slices.push_back(psn_tb_make_slice(0, 0, 8, 8, RESP_COMPARE));
   slices.push_back(psn_tb_make_slice(1, 24, 8, 0, RESP_OFF));
   psn_tb_configure(env, slices, 1'b0, 7);
-  env.configure(1, slices[1], 1'b1, 3);
+  env.configure(1, slices[1], 1'b1, 0);
   env.responders[1].min_delay = 30;
   env.responders[1].max_delay = 40;
   for (int round = 0; round < 4; round++) begin
@@ -174,16 +174,17 @@ task automatic test_handshake_timeout(psn_tb_env env);
     psn_tb_run_load(env, slices, psn_tb_longest(env), p, $sformatf("load before offset %0d", offsets[i]));
     if (offsets[i] == -10) begin
       // RESET from the pins while the request is up; the acknowledge comes during it
-      env.pins.push_frame(psn_tb_header_frame(psn_hdr_gapped(FRAME_CAPTURE, 16'd40), env.width));
-      env.pins.push_frame(psn_tb_header_frame(psn_hdr_gapped(FRAME_RESET, 16'd40), env.width), 40, 22);
+      env.pins.push_frame(psn_tb_header_frame(psn_hdr_gapped(FRAME_CAPTURE, 16'd60), env.width));
+      env.pins.push_frame(psn_tb_header_frame(psn_hdr_gapped(FRAME_RESET, 16'd60), env.width), 60,
+                          24 - HDR_BITS / env.width);
       env.sent[SRC_PINS] += 2 * (HDR_BITS / env.width);
-      env.wait_quiet(40);
+      env.wait_quiet(60);
       env.patterns.sync(env.cores);
       env.send(SRC_STREAM, env.patterns.build(slices, psn_tb_longest(env), p).frame);
     end else begin
       // The next LOAD comes straight after the gap, while a timed-out node still waits
       env.patterns.sync(env.cores);
-      psn_tb_stream_gapped(env, 40, env.patterns.build(slices, psn_tb_longest(env), p).frame);
+      psn_tb_stream_gapped(env, 60, env.patterns.build(slices, psn_tb_longest(env), p).frame);
     end
     env.wait_cycles(40);
     env.patterns.sync(env.cores);
@@ -275,16 +276,31 @@ task automatic test_node_errors(psn_tb_env env);
   psn_tb_check_err(env, 8'h01, "sof during a capture");
   psn_tb_clear_status(env);
 
-  // CAP_TIMEOUT and BUSY_ERR: no acknowledge, then a LOAD while the node waits
+  // CAP_TIMEOUT: no acknowledge at all
   env.configure(0, slices[0], 1'b1, 3);
   env.responders[0].timed = 1'b1;
   env.responders[0].timed_offset = 30;
-  psn_tb_stream_gapped(env, 12, env.patterns.build(slices, 1, p).frame);
+  env.patterns.sync(env.cores);
+  psn_tb_stream_gapped(env, 40, env.patterns.build(slices, 1, p).frame);
   env.responders[0].timed = 1'b0;
   env.wait_cycles(60);
-  psn_tb_check_status(env, 0, 8'h30, "no acknowledge");
+  psn_tb_check_status(env, 0, 8'h10, "no acknowledge");
   psn_tb_clear_status(env);
   env.configure(0, slices[0], 1'b0, 3);
+
+  // BUSY_ERR: a LOAD straight after test-mode entry
+  env.node_write(SRC_PINS, 0, NREG_CTRL, 0);
+  env.wait_cycles(20);
+  frame = psn_tb_write_frame(env.width, 0, NREG_CTRL, 3);
+  env.patterns.sync(env.cores);
+  begin
+    psn_tb_load load = env.patterns.build(slices, 2, p);
+    foreach (load.frame[i]) frame.push_back(load.frame[i]);
+  end
+  env.send(SRC_PINS, frame);
+  env.wait_cycles(20);
+  psn_tb_check_status(env, 0, 8'h20, "LOAD in the entry window");
+  psn_tb_clear_status(env);
 
   // FAIL
   psn_tb_run_load(env, slices, 2, p, "planted fail", 1'b0, 0, 1);

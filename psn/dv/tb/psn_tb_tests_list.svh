@@ -45,8 +45,7 @@ task automatic test_random(psn_tb_env env);
     for (int step = 0; step < 6; step++) begin
       int unsigned source = sources[$urandom_range(2, 0)];
       int unsigned choice = $urandom_range(9, 0);
-      bit exact = (source == SRC_PINS && env.pins.max_idle == 0) ||
-                  (source == SRC_STREAM && env.stream.pause_percent == 0 && env.sink.ready_percent == 100);
+      bit exact = 1'b1;
       env.set_source(source);
       if (choice < 5) begin
         int plant = $urandom_range(1, 0) ? int'(slices[$urandom_range(slices.size() - 1, 0)].node) : -1;
@@ -54,7 +53,7 @@ task automatic test_random(psn_tb_env env);
         psn_tb_run_load(env, slices, k, p, $sformatf("random load %0d.%0d", config_index, step),
                     step == 0, plant, $urandom_range(k - 1, 0), source, exact);
       end else if (choice < 8) begin
-        psn_tb_capture_all(env, slices, handshake ? 2 * settle + 40 : 2 * settle + 1 + $urandom_range(3, 0),
+        psn_tb_capture_all(env, slices, handshake ? 2 * settle + 60 : 2 * settle + 1 + $urandom_range(3, 0),
                            source);
       end else begin
         int unsigned j = slices[$urandom_range(slices.size() - 1, 0)].node;

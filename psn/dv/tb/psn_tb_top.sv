@@ -12,7 +12,7 @@ module psn_tb_top
   localparam int unsigned SHAPES = 4;
   localparam int unsigned SHAPE_EXTRA_NODES[SHAPES] = '{0, 0, 0, 57};
   localparam int unsigned SHAPE_EXTRA_STAGES[SHAPES] = '{0, 84, 85, 0};
-  localparam int unsigned SHAPE_MAX_LATENCY[SHAPES] = '{96, 96, 96, 127};
+  localparam int unsigned SHAPE_MAX_LATENCY[SHAPES] = '{96, 96, 96, 96};
 
   logic clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = !clk;
@@ -35,6 +35,9 @@ module psn_tb_top
     logic tp_vld;
     logic tp_sof;
     logic [W-1:0] tp_data;
+    logic ring_vld;
+    logic ring_sof;
+    logic [W-1:0] ring_data;
     logic st_tready;
     logic sr_tvalid;
     logic [W-1:0] sr_tdata;
@@ -76,6 +79,9 @@ module psn_tb_top
         .o_tp_vld(tp_vld),
         .o_tp_sof(tp_sof),
         .o_tp_data(tp_data),
+        .o_ring_vld(ring_vld),
+        .o_ring_sof(ring_sof),
+        .o_ring_data(ring_data),
         .i_st_tvalid(dut.st_tvalid),
         .o_st_tready(st_tready),
         .i_st_tdata(dut.st_tdata[W-1:0]),
@@ -125,6 +131,9 @@ module psn_tb_top
   `PSN_PICK(tp_vld_o, tp_vld)
   `PSN_PICK(tp_sof_o, tp_sof)
   `PSN_PICK(tp_data_o, tp_data)
+  `PSN_PICK(ring_vld, ring_vld)
+  `PSN_PICK(ring_sof, ring_sof)
+  `PSN_PICK(ring_data, ring_data)
   `PSN_PICK(st_tready, st_tready)
   `PSN_PICK(sr_tvalid, sr_tvalid)
   `PSN_PICK(sr_tdata, sr_tdata)
