@@ -849,14 +849,20 @@ Repair from the fuses
 ~~~~~~~~~~~~~~~~~~~~~
 
 It starts on ``REPAIR_CMD`` bit 0, or after reset when ``i_repair_auto`` is high in the cycle in
-which the host's first flush ends. The controller reads fuse words 0, 1, 2 and on into the buffer.
+which the host's first flush ends. The first fuse request is raised two cycles after the
+``REPAIR_CMD`` access cycle, or after the cycle in which that flush ends. The controller reads fuse words 0, 1, 2 and on into the buffer.
 For each word it raises ``o_fuse_req`` with ``o_fuse_addr``; in the first cycle with
 ``i_fuse_ack`` high it takes ``i_fuse_data`` and drops the request in the next cycle, and it
 raises the next request in the cycle after ``i_fuse_ack`` is seen low. If ``i_fuse_ack`` does not
 rise within ``FUSE_TIMEOUT`` cycles of the request, or does not fall within ``FUSE_TIMEOUT`` cycles
 after the request drops, the run fails with code 7. The controller
 stops reading after word 1 when the count is out of range and after word 0 when the magic is
-wrong. Then it checks the image and loads the chains.
+wrong. The image checks run as the words arrive. A failed check fails the run two cycles after
+the acknowledge of the word that shows it (for the record checks, of the CRC word), and a fuse
+timeout in cycle *q* + ``FUSE_TIMEOUT`` + 1, where *q* is the cycle in which the unanswered request
+rose or fell. When every check passes, the controller asks for the ring, and with no frame open
+and no gap running the ENUM's first word is admitted four cycles after the cycle of the last
+fuse acknowledge.
 
 Loading the chains
 ~~~~~~~~~~~~~~~~~~
@@ -879,8 +885,10 @@ The LOAD payload is paced: with the header's last word admitted in cycle *H*, pa
 admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD is admitted from cycle
 *H* + 1 + (*N* + 1) ``W``, where *N* is its number of payload words, so that the node's last
 shifts and its update pulse come while it is still in test mode. The image of a chain sets each memory with a record
-to the record's value and every other memory to 0. The run ends in the cycle after the last word of its last frame is on ``i_ring``, so every update
-has come by then. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
+to the record's value and every other memory to 0. The run ends when the last word of its last frame is on ``i_ring`` in cycle *d*, so every update
+has come by then. ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
+``IRQ_STATUS.REPAIR_DONE`` (and ``o_irq``, if enabled) from *d* + 3. A failed run shows the same
+one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
 and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails and the
 host starts a flush.
 
@@ -906,8 +914,8 @@ Failure
 Resets
 ------
 
-Each top, and each bus stage, has its own reset. In reset, a part's bus output is idle, and its
-core outputs take their functional values.
+Each top, and each bus stage, has its own reset. From the cycle after ``i_rst_n`` is first low,
+a part's bus output is idle and its core outputs take their functional values.
 
 * A node or stage reset alone loses the words that pass it. The host's in-flight counts then never
   come back down, so software runs a flush after such a reset. The node's registers and address

@@ -60,7 +60,7 @@ module psn_bus_stage #(
   assert property (@(posedge i_clk) disable iff (!rst_n) !o_bus_vld |-> !o_bus_sof && o_bus_data == '0);
 
   a_idle_in_reset :
-  assert property (@(posedge i_clk) !$past(rst_n) |-> !o_bus_vld);
+  assert property (@(posedge i_clk) !rst_n |=> !o_bus_vld);
 `endif
 
 endmodule
