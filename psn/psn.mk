@@ -185,3 +185,30 @@ psn-formal:
 .PHONY: psn-lint psn-lint-format psn-elab psn-test psn-formal
 
 include $(PSN_DIR)/syn/synth.mk
+
+# One-line RTL faults of the scan network's units, in a table of their own, each applied to a
+# copy and run against its unit's test
+PSN_MUTANT_TABLE := $(PSN_DIR)/dv/mutants/mutants.tsv
+PSN_MUTANT_UNITS ?= scan_node repair_node clock_cell host repair_ctrl
+PSN_MUTANT_WORK := $(PSN_BUILD)/mutants
+PSN_MUTANT_CHECKS = $(or $(addprefix psn-mutant-,$(shell $(PYTHON_HOST) scripts/mutants.py \
+  --table $(PSN_MUTANT_TABLE) rows $(PSN_MUTANT_UNITS) | cut -f1)),psn-mutant-table)
+
+psn-mutants:
+	@mkdir -p $(RESULTS_DIR); rm -f $(RESULTS_DIR)/psn-mutants.txt $(PSN_MUTANT_WORK)/results.tsv
+	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) psn-mutants-run || true
+	@for check in $(filter psn-mutant-M%,$(PSN_MUTANT_CHECKS)); do \
+	    result=$$(awk -F'\t' -v id=$${check#psn-mutant-} '$$1 == id { print $$5 }' \
+	      $(PSN_MUTANT_WORK)/results.tsv 2>/dev/null); \
+	    case "$$result" in \
+	      killed | waived) echo "pass $$check" ;; \
+	      *) echo "fail $$check" ;; \
+	    esac; \
+	  done >> $(RESULTS_DIR)/psn-mutants.txt
+	$(call summarize,$(RESULTS_DIR)/psn-mutants.txt,$(PSN_MUTANT_CHECKS),psn-mutants)
+
+psn-mutants-run:
+	+scripts/run_mutants.sh -t $(PSN_MUTANT_TABLE) -f $(PSN_F) -w $(PSN_MUTANT_WORK) \
+	  -j $(MUTANT_JOBS) $(PSN_MUTANT_UNITS)
+
+.PHONY: psn-mutants psn-mutants-run

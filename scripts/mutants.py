@@ -209,9 +209,11 @@ def read_file_list(path):
     with open(path, encoding="utf-8") as handle:
         for raw in handle:
             entry = raw.split("//", 1)[0].strip()
-            if entry.startswith("rtl/pkg/"):
+            if not entry.endswith(".sv"):
+                continue
+            if "/pkg/" in entry:
                 packages.append(entry)
-            elif entry.startswith("rtl/"):
+            else:
                 files.append(entry)
     return files, packages
 

@@ -3,19 +3,21 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: scripts/run_mutants.sh [-t TABLE] [-w WORK_DIR] [-j JOBS] [-T SECONDS]" \
-    "[-i ID]... UNIT..." >&2
+  echo "usage: scripts/run_mutants.sh [-t TABLE] [-f FILE_LIST] [-w WORK_DIR] [-j JOBS]" \
+    "[-T SECONDS] [-i ID]... UNIT..." >&2
   exit 2
 }
 
 table=dv/mutants/mutants.tsv
+file_list=rtl/pl_lbist.f
 work=build/mutants
 jobs=1
 limit=1800
 only=()
-while getopts "t:w:j:T:i:h" option; do
+while getopts "t:f:w:j:T:i:h" option; do
   case $option in
     t) table=$OPTARG ;;
+    f) file_list=$OPTARG ;;
     w) work=$OPTARG ;;
     j) jobs=$OPTARG ;;
     T) limit=$OPTARG ;;
@@ -108,7 +110,7 @@ run_one() {
     *) result="error" ;;
   esac
   if [ -z "${result:-}" ]; then
-    packages=$(grep '^rtl/pkg/' "$tree/rtl/pl_lbist.f")
+    packages=$(grep '/pkg/.*\.sv$' "$tree/$file_list")
     if ! (cd "$tree" && slang -q --ignore-unknown-modules $packages "$file") >> "$log" 2>&1; then
       result="build-error"
     else
@@ -133,7 +135,7 @@ run_one() {
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$target" "$result"
 }
 export -f run_one
-export table python
+export table python file_list
 
 # Five fields a row, one argument each
 printf '%s\n' "${rows[@]}" | tr '\t' '\n' |
