@@ -80,6 +80,7 @@ module psn_host_regs
     input  logic          [    RECORDS_W-1:0] i_records,
     input  logic          [       DATA_W-1:0] i_rb_count,
     input  logic          [       DATA_W-1:0] i_rb_crc,
+    input  logic                              i_repair_refused,
     input  logic                              i_repair_done,
     input  logic                              i_repair_err,
     output logic                              o_buf_rd_en,
@@ -150,7 +151,6 @@ module psn_host_regs
   localparam int unsigned RSTAT_RECORDS_LSB = 16;
 
   // Address decode
-  logic pready_r;
   logic apb_setup;
   logic low_page;
   logic window_page;
@@ -218,7 +218,7 @@ module psn_host_regs
   end
 
   // Window reads wait one cycle for the buffer
-  assign window_wait = access_r && window_r && !write_r && !waited_r;
+  assign window_wait = i_rst_n && access_r && window_r && !write_r && !waited_r;
   assign done = access_r && o_pready;
 
   // Access checks
@@ -313,6 +313,7 @@ module psn_host_regs
     read_word[SLOT_IRQ_ENABLE][IRQ_W-1:0] = irq_enable_r;
 
     read_word[SLOT_REPAIR_STATUS][RSTAT_STATE_LSB+:2] = i_repair_state;
+    read_word[SLOT_REPAIR_STATUS][RSTAT_REFUSED_BIT] = i_repair_refused;
     read_word[SLOT_REPAIR_STATUS][RSTAT_ERROR_LSB+:8] = i_repair_error;
     read_word[SLOT_REPAIR_STATUS][RSTAT_RECORDS_LSB+:RECORDS_W] = i_records;
     read_word[SLOT_FUSE_TIMEOUT][TIMEOUT_W-1:0] = timeout_r;
@@ -332,17 +333,23 @@ module psn_host_regs
     end
   end
 
+  // Setup-phase decode, loaded also in reset
+  // The first access phase after a reset can come in the first cycle out of reset, and its setup
+  // phase is then still in reset. These flops only hold the decode of the bus inputs, and every
+  // use of them is gated by the reset.
+  always_ff @(posedge i_clk) begin
+    access_r <= access_nxt;
+    write_r <= write_nxt;
+    slot_r <= slot_nxt;
+    window_r <= window_nxt;
+    word_r <= word_nxt;
+    strobe_bad_r <= strobe_bad_nxt;
+  end
+
   // Registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r <= 1'b0;
-      access_r <= 1'b0;
-      write_r <= 1'b0;
-      slot_r <= '0;
-      window_r <= 1'b0;
-      word_r <= '0;
       waited_r <= 1'b0;
-      strobe_bad_r <= 1'b0;
       src_r <= '0;
       err_r <= '0;
       err_event_r <= 1'b0;
@@ -355,14 +362,7 @@ module psn_host_regs
       cmd_soft_r <= 1'b0;
       cmd_write_r <= 1'b0;
     end else begin
-      pready_r <= 1'b1;
-      access_r <= access_nxt;
-      write_r <= write_nxt;
-      slot_r <= slot_nxt;
-      window_r <= window_nxt;
-      word_r <= word_nxt;
       waited_r <= window_wait;
-      strobe_bad_r <= strobe_bad_nxt;
       if (write_slot[SLOT_CTRL]) begin
         src_r <= i_pwdata[HCTRL_SRC_LSB+:2];
       end
@@ -382,7 +382,7 @@ module psn_host_regs
   end
 
   // Outputs
-  assign o_pready = pready_r && !window_wait;
+  assign o_pready = i_rst_n && !window_wait;
   assign o_prdata = done ? read_data : '0;
   assign o_pslverr = done && slave_error;
 

@@ -8,7 +8,7 @@ module psn_host_top
     parameter bit REPAIR_EN = 1'b1,
     parameter int unsigned MAX_RING_LATENCY = 96,
     localparam int unsigned DATA_W = 32,
-    localparam int unsigned FUSE_ADDR_W = 8
+    localparam int unsigned FUSE_ADDR_W = BUFFER_ADDR_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -110,6 +110,7 @@ module psn_host_top
   logic flushing;
   logic flush_next;
   logic flush_start;
+  logic flush_cmd;
   logic auto_start;
   logic enum_valid;
   logic [ENUM_COUNT_W-1:0] enum_nodes;
@@ -156,6 +157,8 @@ module psn_host_top
   logic repair_done;
   logic repair_err;
   logic repair_fail;
+  logic repair_refused;
+  logic repair_lost;
 
   pl_lbist_rst_sync u_rst_sync (
       .i_clk  (i_clk),
@@ -260,62 +263,63 @@ module psn_host_top
       .REPAIR_EN       (REPAIR_EN),
       .MAX_RING_LATENCY(MAX_RING_LATENCY)
   ) u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .i_pprot        (i_pprot),
-      .o_pready       (pready),
-      .o_prdata       (prdata),
-      .o_pslverr      (pslverr),
-      .o_ctrl_src     (ctrl_src),
-      .o_flush_start  (flush_start),
-      .o_tx_vld       (tx_vld),
-      .o_tx_sof       (tx_sof),
-      .o_tx_data      (tx_data),
-      .i_tx_pop       (tx_pop),
-      .i_rx_vld       (rx_vld),
-      .i_rx_sof       (rx_sof),
-      .i_rx_data      (rx_data),
-      .i_rx_level     (rx_level),
-      .o_rx_pop       (rx_pop),
-      .i_active       (active),
-      .i_pending      (pending),
-      .i_flushing     (flushing),
-      .i_frame_open   (frame_open),
-      .i_gap_running  (gap_running),
-      .i_rx_held      (rx_held),
-      .i_gap_err      (gap_err),
-      .i_hdr_err      (hdr_err),
-      .i_trunc        (trunc),
-      .i_framing_err  (framing_err),
-      .i_pin_ignored  (pin_ignored),
-      .i_node_overflow(node_overflow),
-      .i_latency_err  (latency_err),
-      .i_enum_valid   (enum_valid),
-      .i_enum_nodes   (enum_nodes),
-      .i_enum_latency (enum_latency),
-      .i_enum_done    (enum_done),
-      .o_cmd_fuse     (cmd_fuse),
-      .o_cmd_readback (cmd_readback),
-      .o_cmd_soft     (cmd_soft),
-      .o_cmd_write    (cmd_write),
-      .o_fuse_timeout (fuse_timeout),
-      .i_repair_state (repair_state),
-      .i_repair_error (repair_error),
-      .i_records      (records),
-      .i_rb_count     (rb_count),
-      .i_rb_crc       (rb_crc),
-      .i_repair_done  (repair_done),
-      .i_repair_err   (repair_err),
-      .o_buf_rd_en    (buf_rd_en),
-      .o_buf_rd_addr  (buf_rd_addr),
-      .i_buf_rd_data  (buf_rd_data),
-      .o_irq          (irq)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_pready        (pready),
+      .o_prdata        (prdata),
+      .o_pslverr       (pslverr),
+      .o_ctrl_src      (ctrl_src),
+      .o_flush_start   (flush_cmd),
+      .o_tx_vld        (tx_vld),
+      .o_tx_sof        (tx_sof),
+      .o_tx_data       (tx_data),
+      .i_tx_pop        (tx_pop),
+      .i_rx_vld        (rx_vld),
+      .i_rx_sof        (rx_sof),
+      .i_rx_data       (rx_data),
+      .i_rx_level      (rx_level),
+      .o_rx_pop        (rx_pop),
+      .i_active        (active),
+      .i_pending       (pending),
+      .i_flushing      (flushing),
+      .i_frame_open    (frame_open),
+      .i_gap_running   (gap_running),
+      .i_rx_held       (rx_held),
+      .i_gap_err       (gap_err),
+      .i_hdr_err       (hdr_err),
+      .i_trunc         (trunc),
+      .i_framing_err   (framing_err),
+      .i_pin_ignored   (pin_ignored),
+      .i_node_overflow (node_overflow),
+      .i_latency_err   (latency_err),
+      .i_enum_valid    (enum_valid),
+      .i_enum_nodes    (enum_nodes),
+      .i_enum_latency  (enum_latency),
+      .i_enum_done     (enum_done),
+      .o_cmd_fuse      (cmd_fuse),
+      .o_cmd_readback  (cmd_readback),
+      .o_cmd_soft      (cmd_soft),
+      .o_cmd_write     (cmd_write),
+      .o_fuse_timeout  (fuse_timeout),
+      .i_repair_state  (repair_state),
+      .i_repair_error  (repair_error),
+      .i_records       (records),
+      .i_rb_count      (rb_count),
+      .i_rb_crc        (rb_crc),
+      .i_repair_refused(repair_refused),
+      .i_repair_done   (repair_done),
+      .i_repair_err    (repair_err),
+      .o_buf_rd_en     (buf_rd_en),
+      .o_buf_rd_addr   (buf_rd_addr),
+      .i_buf_rd_data   (buf_rd_data),
+      .o_irq           (irq)
   );
 
   // Repair controller
@@ -324,7 +328,8 @@ module psn_host_top
     assign unused_cmd_write = cmd_write;
 
     psn_repair_ctrl #(
-        .W(W)
+        .W               (W),
+        .MAX_RING_LATENCY(MAX_RING_LATENCY)
     ) u_repair (
         .i_clk         (i_clk),
         .i_rst_n       (rst_n),
@@ -353,6 +358,7 @@ module psn_host_top
         .o_records     (records),
         .o_rb_count    (rb_count),
         .o_rb_crc      (rb_crc),
+        .o_refused     (repair_refused),
         .o_done_pulse  (repair_done),
         .o_error_pulse (repair_err),
         .o_repair_fail (repair_fail)
@@ -389,6 +395,7 @@ module psn_host_top
     assign repair_done = 1'b0;
     assign repair_err = error_pulse_r;
     assign repair_fail = failed_r;
+    assign repair_refused = 1'b0;
 
     // Inputs of the missing controller
     logic unused_repair;
@@ -408,6 +415,13 @@ module psn_host_top
       buf_rd_addr
     };
   end
+
+  // A run that lost a return leaves stale route tags, so we flush as if CTRL.FLUSH had been
+  // written. The failure shows as the error pulse with state failed and code 13, one cycle after
+  // the controller dropped its request.
+  assign repair_lost = REPAIR_EN && repair_err && (repair_state == REPAIR_FAILED) &&
+      (repair_error == RERR_RETURN_LOST);
+  assign flush_start = flush_cmd || repair_lost;
 
   // Outputs, idle from the first cycle of a reset
   assign o_tp_vld = tp_vld && rst_n;

@@ -686,12 +686,13 @@ module tb_host;
     ring_in_data = '0;
     flushing_expected = 1;
 
-    // Reset, then a STATUS read set up in the first cycle after it
+    // Reset, then a STATUS read whose access phase is the first cycle out of reset
     host_reset(4);
     release_cycle = cycle;
-    idle(2);
+    idle(1);
     apb(0, HREG_STATUS, 0, value, err, done_cycle, 4'hF, waits);
-    check(done_cycle == release_cycle + 3 && waits == 0, "first access after reset not at once");
+    check(done_cycle == release_cycle + 2 && waits == 0, $sformatf(
+          "first access after reset done in %0d, expected %0d", done_cycle, release_cycle + 2));
     check(value[HSTAT_FLUSHING] && value[1:0] == SRC_PINS, "not flushing after reset");
 
     // Flush length: the pins' words are dropped until MAX_RING_LATENCY idle cycles have passed,
@@ -977,6 +978,10 @@ module tb_host;
     idle(ring_lat + 30);
     host_reset(3);
     release_cycle = cycle;
+    idle(1);
+    apb(0, HREG_ID, 0, value, err, done_cycle, 4'hF, waits);
+    check(done_cycle == release_cycle + 2 && waits == 0 && value[31:24] == 8'h50, $sformatf(
+          "ID read after reset done in %0d, expected %0d", done_cycle, release_cycle + 2));
     probe_flush_end(flush_end(release_cycle + 2));
 
     // ENUM result errors: more than 62 nodes, then a ring longer than MAX_RING_LATENCY
