@@ -6,8 +6,9 @@ module psn_repair_ctrl
   import psn_pkg::*;
   import psn_repair_map_pkg::*;
 #(
-    parameter  int unsigned W         = 16,
-    localparam int unsigned REC_IDX_W = $clog2(MAX_RECORDS + 1)
+    parameter  int unsigned W                = 16,
+    parameter  int unsigned MAX_RING_LATENCY = 96,
+    localparam int unsigned REC_IDX_W        = $clog2(MAX_RECORDS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,8 +45,9 @@ module psn_repair_ctrl
     output repair_state_e                 o_state,
     output repair_error_e                 o_error,
     output logic          [COUNT16_W-1:0] o_records,
-    output logic          [REC_IDX_W-1:0] o_rb_count,
+    output logic          [WORD_BITS-1:0] o_rb_count,
     output logic          [WORD_BITS-1:0] o_rb_crc,
+    output logic                          o_refused,
     output logic                          o_done_pulse,
     output logic                          o_error_pulse,
     output logic                          o_repair_fail
@@ -116,12 +118,19 @@ module psn_repair_ctrl
   logic                                             buf_rd_en;
   logic          [BUFFER_ADDR_W-1:0]                buf_rd_addr;
   logic          [    WORD_BITS-1:0]                buf_rd_data;
+  logic          [    WORD_BITS-1:0]                buf_window_data;
 
   // Sequencer, expander, collector
   logic                                             seq_start;
   logic                                             seq_done;
   repair_error_e                                    seq_err;
-  logic                                             seq_settled;
+  logic                                             seq_last_return;
+  logic                                             seq_lost;
+  logic                                             refused_r;
+  logic                                             image_valid_r;
+  logic                                             window_valid_r;
+  logic                                             seq_request;
+  logic          [    WORD_BITS-1:0]                soft_image;
   logic                                             expand_start;
   logic          [  REC_CHAIN_W-1:0]                expand_chain;
   logic                                             expand_vld;
@@ -136,6 +145,7 @@ module psn_repair_ctrl
   logic          [BUFFER_ADDR_W-1:0]                collect_wr_addr;
   logic          [    WORD_BITS-1:0]                collect_wr_data;
   logic                                             collect_done;
+  logic          [    REC_IDX_W-1:0]                rb_count;
 
   // Commands, the fuses first when more than one comes at once
   assign cmd_any = i_cmd_fuse || i_cmd_readback || i_cmd_soft || i_auto_start;
@@ -146,12 +156,15 @@ module psn_repair_ctrl
   // Image check input and verdict
   assign check_start = start_fuse || start_soft;
   assign check_vld = (run_r == RUN_FUSE) ? fuse_word_vld_r : soft_vld_r;
-  assign check_word = (run_r == RUN_FUSE) ? fuse_word_r : buf_rd_data;
+  assign soft_image = image_valid_r ? buf_rd_data : '0;
+  assign check_word = (run_r == RUN_FUSE) ? fuse_word_r : soft_image;
   assign seq_start = start_readback ||
       (check_end && (check_err == RERR_NONE) && (run_r inside {RUN_FUSE, RUN_SOFT}));
 
   // Fuse reader: one word per request, the next request only after the acknowledge is seen low
-  assign fuse_timeout = (fuse_r == FUSE_REQ) && !i_fuse_ack && (fuse_wait_r == i_fuse_timeout);
+  assign fuse_timeout = (fuse_wait_r == i_fuse_timeout) &&
+      (((fuse_r == FUSE_REQ) && !i_fuse_ack) ||
+       ((fuse_r == FUSE_GAP) && i_fuse_ack && !(fuse_word_vld_r && check_end)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,6 +182,7 @@ module psn_repair_ctrl
             fuse_addr_r <= '0;
             fuse_wait_r <= '0;
             fuse_r <= i_fuse_ack ? FUSE_GAP : FUSE_REQ;
+            fuse_wait_r <= '0;
             fuse_req_r <= !i_fuse_ack;
           end
         end
@@ -177,6 +191,7 @@ module psn_repair_ctrl
             fuse_req_r <= 1'b0;
             fuse_word_vld_r <= 1'b1;
             fuse_word_r <= i_fuse_data;
+            fuse_wait_r <= '0;
             fuse_r <= FUSE_GAP;
           end else if (fuse_timeout) begin
             fuse_req_r <= 1'b0;
@@ -191,7 +206,11 @@ module psn_repair_ctrl
           end
           if (fuse_word_vld_r && check_end) begin
             fuse_r <= FUSE_IDLE;
-          end else if (!i_fuse_ack) begin
+          end else if (fuse_timeout) begin
+            fuse_r <= FUSE_IDLE;
+          end else if (i_fuse_ack) begin
+            fuse_wait_r <= fuse_wait_r + 1'b1;
+          end else begin
             fuse_req_r <= 1'b1;
             fuse_wait_r <= '0;
             fuse_r <= FUSE_REQ;
@@ -255,17 +274,18 @@ module psn_repair_ctrl
       .o_rd_data_a(buf_rd_data),
       .i_rd_en_b  (i_buf_rd_en),
       .i_rd_addr_b(i_buf_rd_addr),
-      .o_rd_data_b(o_buf_rd_data)
+      .o_rd_data_b(buf_window_data)
   );
 
   psn_repair_seq #(
-      .W(W)
+      .W               (W),
+      .MAX_RING_LATENCY(MAX_RING_LATENCY)
   ) u_seq (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (seq_start),
       .i_readback    (start_readback),
-      .o_ring_request(o_ring_request),
+      .o_ring_request(seq_request),
       .i_ring_granted(i_ring_granted),
       .o_word_vld    (o_word_vld),
       .o_word_sof    (o_word_sof),
@@ -280,7 +300,8 @@ module psn_repair_ctrl
       .o_expand_take (expand_take),
       .o_done        (seq_done),
       .o_error       (seq_err),
-      .o_settled     (seq_settled)
+      .o_last_return (seq_last_return),
+      .o_lost        (seq_lost)
   );
 
   psn_repair_expand #(
@@ -316,12 +337,12 @@ module psn_repair_ctrl
       .o_wr_addr    (collect_wr_addr),
       .o_wr_data    (collect_wr_data),
       .o_write_done (collect_done),
-      .o_count      (o_rb_count),
+      .o_count      (rb_count),
       .o_crc        (o_rb_crc)
   );
 
   // Run end
-  assign collect_write = (run_r == RUN_DRAIN) && seq_settled && !collect_busy && !collect_overflow;
+  assign collect_write = (run_r == RUN_DRAIN) && readback_r && seq_last_return && !collect_overflow;
 
   always_comb begin
     finish_ok   = 1'b0;
@@ -344,17 +365,23 @@ module psn_repair_ctrl
         end
       end
       RUN_RING: begin
-        if (seq_done && (seq_err != RERR_NONE)) begin
+        if (seq_lost) begin
+          finish_fail = 1'b1;
+          finish_err  = RERR_RETURN_LOST;
+        end else if (seq_done && (seq_err != RERR_NONE)) begin
           finish_fail = 1'b1;
           finish_err  = seq_err;
-        end else if (seq_done && !readback_r) begin
-          finish_ok = 1'b1;
         end
       end
       RUN_DRAIN: begin
-        if (seq_settled && !collect_busy && collect_overflow) begin
+        if (seq_lost) begin
+          finish_fail = 1'b1;
+          finish_err  = RERR_RETURN_LOST;
+        end else if (seq_last_return && readback_r && collect_overflow) begin
           finish_fail = 1'b1;
           finish_err  = RERR_RB_OVERFLOW;
+        end else if (seq_last_return && !readback_r) begin
+          finish_ok = 1'b1;
         end
       end
       RUN_WRITE: finish_ok = collect_done;
@@ -372,6 +399,7 @@ module psn_repair_ctrl
       done_pulse_r <= 1'b0;
       error_pulse_r <= 1'b0;
       fail_r <= 1'b0;
+      refused_r <= 1'b0;
     end else begin
       done_pulse_r  <= finish_ok;
       error_pulse_r <= finish_fail || (cmd_any && (run_r != RUN_IDLE));
@@ -398,6 +426,12 @@ module psn_repair_ctrl
 
       // Status
       if (start_fuse || start_soft || start_readback) begin
+        refused_r <= 1'b0;
+      end else if (cmd_any && (run_r != RUN_IDLE)) begin
+        refused_r <= 1'b1;
+      end
+
+      if (start_fuse || start_soft || start_readback) begin
         state_r <= REPAIR_RUNNING;
         error_r <= RERR_NONE;
       end else if (finish_ok) begin
@@ -414,17 +448,37 @@ module psn_repair_ctrl
         if (!readback_r) begin
           records_r <= '0;
         end
-      end else if (cmd_any && (run_r != RUN_IDLE)) begin
-        error_r <= RERR_BUSY;
       end
     end
   end
+
+  // The ring stays ours until the last word is back
+  assign o_ring_request = seq_request || (run_r == RUN_DRAIN);
+
+  // The window reads 0 until an image was written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      image_valid_r  <= 1'b0;
+      window_valid_r <= 1'b0;
+    end else begin
+      if (buf_wr_en) begin
+        image_valid_r <= 1'b1;
+      end
+      if (i_buf_rd_en) begin
+        window_valid_r <= image_valid_r;
+      end
+    end
+  end
+
+  assign o_buf_rd_data = window_valid_r ? buf_window_data : '0;
 
   assign o_fuse_req = fuse_req_r;
   assign o_fuse_addr = fuse_addr_r;
   assign o_state = state_r;
   assign o_error = error_r;
   assign o_records = records_r;
+  assign o_refused = refused_r;
+  assign o_rb_count = WORD_BITS'(rb_count);
   assign o_done_pulse = done_pulse_r;
   assign o_error_pulse = error_pulse_r;
   assign o_repair_fail = fail_r;
@@ -473,7 +527,12 @@ module psn_repair_ctrl
 
   a_ring_only_in_ring_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ring_request |-> run_r == RUN_RING);
+      o_ring_request |-> run_r inside {RUN_RING, RUN_DRAIN});
+
+  // Every chain's payload is cut up before the last return
+  a_collect_idle_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      collect_write |-> !collect_busy);
 
   a_buffer_kept_on_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,7 +7,8 @@ module psn_repair_seq
   import psn_pkg::*;
   import psn_repair_map_pkg::*;
 #(
-    parameter int unsigned W = 16
+    parameter int unsigned W                = 16,
+    parameter int unsigned MAX_RING_LATENCY = 96
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,7 +36,8 @@ module psn_repair_seq
     // End of the run's ring part: every word admitted, or a node check failed
     output logic          o_done,
     output repair_error_e o_error,
-    output logic          o_settled
+    output logic          o_last_return,
+    output logic          o_lost
 );
 
   localparam int unsigned FRAME_BITS = LOAD_HDR_BITS;
@@ -45,6 +47,8 @@ module psn_repair_seq
   localparam int unsigned PAYLOAD_W = MAP_CELL_W;
   localparam int unsigned FLIGHT_W = $clog2(ROUTE_DEPTH + 1);
   localparam int unsigned W_SHIFT = $clog2(W);
+  localparam int unsigned LOST_AFTER = 2 * MAX_RING_LATENCY + 1;
+  localparam int unsigned TIMER_W = $clog2(LOST_AFTER + 1);
   localparam logic [WORD_BITS-1:0] REPAIR_ID = {NODE_ID_MAGIC, 8'd0, NODE_TYPE_REPAIR};
   localparam logic [WORD_BITS-1:0] CTRL_ON = WORD_BITS'(3);
   localparam logic [WORD_BITS-1:0] RCMD_CAPTURE = WORD_BITS'(1) << RCMD_CAPTURE_BIT;
@@ -102,6 +106,9 @@ module psn_repair_seq
   repair_error_e                   node_err;
   repair_error_e                   first_node_err;
 
+  logic          [    TIMER_W-1:0] timer_r;
+  logic                            waiting;
+  logic                            lost;
   logic                            take;
   logic                            advance;
   logic                            wait_done;
@@ -160,6 +167,11 @@ module psn_repair_seq
   assign advance = !vld_r || i_ring_granted;
   assign flight_nxt = flight_r + FLIGHT_W'(take) - FLIGHT_W'(i_ret_vld);
   assign wait_done = (phase_r == SEQ_WAIT) && i_ret_vld && (flight_nxt == '0);
+
+  // A return we wait for must come within twice the longest ring after the last admitted word
+  assign waiting = (phase_r == SEQ_WAIT) || ((phase_r == SEQ_IDLE) && (flight_r != '0));
+  assign lost = waiting && !vld_r && (32'(timer_r) == LOST_AFTER) &&
+      !(i_ret_vld && (flight_nxt == '0));
   assign ret_pair = {i_ret_data, ret_prev_r};
   assign slot = ret_pair[2*W-1-:WORD_BITS];
 
@@ -289,6 +301,7 @@ module psn_repair_seq
       sof_r <= 1'b0;
       data_r <= '0;
       flight_r <= '0;
+      timer_r <= '0;
       ret_prev_r <= '0;
       node_count_r <= '0;
       node_err_r <= RERR_NONE;
@@ -297,6 +310,11 @@ module psn_repair_seq
       check_node_r <= '0;
     end else begin
       flight_r <= flight_nxt;
+      if (take) begin
+        timer_r <= '0;
+      end else if (32'(timer_r) < LOST_AFTER) begin
+        timer_r <= timer_r + 1'b1;
+      end
       if (i_ret_vld) begin
         ret_prev_r <= i_ret_data;
       end
@@ -313,6 +331,12 @@ module psn_repair_seq
         sof_r <= 1'b1;
         data_r <= ENUM_HEADER[W-1:0];
         node_err_r <= RERR_NONE;
+      end else if (lost) begin
+        // The host flushes after a lost word, so nothing counted in flight comes back
+        phase_r <= SEQ_IDLE;
+        request_r <= 1'b0;
+        vld_r <= 1'b0;
+        flight_r <= '0;
       end else if (advance) begin
         phase_r <= phase_nxt;
         op_r <= op_nxt;
@@ -351,7 +375,8 @@ module psn_repair_seq
   assign o_expand_chain = chain_r;
   assign o_done = finish || (take && phase_r == SEQ_IDLE);
   assign o_error = finish_err;
-  assign o_settled = (flight_r == '0);
+  assign o_last_return = i_ret_vld && (flight_nxt == '0);
+  assign o_lost = lost;
 
   // We find the awaited word by the count in flight, not by sof. At W = 32 the count word and the
   // slot are the last returned word alone, so the word before it goes unused.
