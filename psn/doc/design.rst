@@ -49,7 +49,8 @@ Host and repair controller
 --------------------------
 
 The repair controller sits inside the host and talks to it through these signals (controller
-side names):
+side names). It takes the host's ``W`` and ``MAX_RING_LATENCY`` as parameters, the second for its
+lost-return timer, and ``o_rb_count`` is 32 bits wide, as ``RB_COUNT`` is.
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +95,9 @@ side names):
    * - ``o_repair_fail``
      - out
      - The block's ``o_repair_fail``
+   * - ``o_refused``
+     - out
+     - ``REPAIR_STATUS`` bit 2, a command refused while a run is active
 
 A step that waits sees its awaited word on ``i_ret`` one cycle after it was on ``i_ring``, offers
 the next word one cycle later, and the host admits it in the cycle after that, which gives the

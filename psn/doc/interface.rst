@@ -835,8 +835,10 @@ Checks and error codes
    * - 12
      - Reserved
    * - 13
-     - A return that the controller waits for has not come within 2 ``MAX_RING_LATENCY`` cycles
-       after its frame's last word was admitted (a word was lost in the ring)
+     - A return that the controller waits for (an ENUM, an identity READ or the run's last frame)
+       has not come by cycle *a* + 2 ``MAX_RING_LATENCY``, where *a* is the cycle in which the
+       frame's last word was admitted (a word was lost in the ring); the run shows failed from
+       *a* + 2 ``MAX_RING_LATENCY`` + 2
 
 A command written while a run is active is refused: the run goes on, ``REPAIR_ERR`` is raised
 and ``REPAIR_STATUS`` bit 2 is set until the next run starts. Of several command bits in one
@@ -855,7 +857,9 @@ For each word it raises ``o_fuse_req`` with ``o_fuse_addr``; in the first cycle 
 ``i_fuse_ack`` high it takes ``i_fuse_data`` and drops the request in the next cycle, and it
 raises the next request in the cycle after ``i_fuse_ack`` is seen low. If ``i_fuse_ack`` does not
 rise within ``FUSE_TIMEOUT`` cycles of the request, or does not fall within ``FUSE_TIMEOUT`` cycles
-after the request drops, the run fails with code 7. The controller
+after the request drops, the run fails with code 7. After the image's last word the controller
+does not wait for the acknowledge to fall, and the next run's first request waits for it, with
+the same timeout. The controller
 stops reading after word 1 when the count is out of range and after word 0 when the magic is
 wrong. The image checks run as the words arrive. A failed check fails the run two cycles after
 the acknowledge of the word that shows it (for the record checks, of the CRC word), and a fuse
@@ -871,8 +875,9 @@ The controller takes the ring at the next frame end and sends, back to back, one
 another:
 
 1. ENUM, and waits for its count word to return.
-2. For each mapped chain, a READ of its node's ``ID``, sent with a slot of 0, and waits for the
-   slot to return. Then the node checks run.
+2. For each mapped chain, a READ of its node's ``ID``, sent with a slot of 0, and waits for its
+   slot to return. A slot of 0 fails the run with code 8, and any value other than 0x50530002
+   with code 9. The node checks add no cycle.
 3. For each mapped chain: a WRITE of ``CTRL`` = 3 to its node, a LOAD addressed to the node with
    *K* = 1, *P* = the chain's length and ``UPDATE``, and a WRITE of ``CTRL`` = 0.
 
@@ -900,16 +905,20 @@ checks as above, then for each chain a WRITE of ``CTRL`` = 3, a WRITE of ``RCMD`
 a recirculating LOAD of the chain (without ``UPDATE``) paced as above, and a WRITE of
 ``CTRL`` = 0. It compresses the
 returned chain images into records of the nonzero registers, in chain and memory order, and
-writes the buffer: magic, count, records and CRC. ``RB_COUNT`` and ``RB_CRC`` follow. More than
+writes the buffer: magic, count, records and CRC, one word per cycle from *d* + 2, where *d* is
+the cycle in which the run's last word is on ``i_ring``. ``REPAIR_STATUS`` shows done from
+*d* + 5 + *C* + 2 *N*, where *C* is the number of mapped chains, and ``RB_COUNT`` and ``RB_CRC``
+follow. Only a readback changes ``RB_COUNT`` and ``RB_CRC``. More than
 126 records fail the run with code 10, and the buffer is then left as it was.
 
 Soft repair (``REPAIR_CMD`` bit 2) runs the image checks on the buffer as it is and, if they pass,
-loads the chains from it as in a repair from the fuses. Without an image written since reset, it
-fails with code 1.
+loads the chains from it as in a repair from the fuses. Without an image written into the buffer since reset (by a fuse read or a readback), it fails
+exactly as with a wrong magic word.
 
 Failure
-  ``REPAIR_STATUS`` shows failed with the error code, ``o_repair_fail`` is 1 and ``REPAIR_ERR``
-  is raised. ``o_repair_fail`` clears when a later run succeeds.
+  ``REPAIR_STATUS`` shows failed with the error code and ``RECORDS_APPLIED`` of 0,
+  ``o_repair_fail`` is 1 and ``REPAIR_ERR`` is raised. A readback leaves ``RECORDS_APPLIED`` as it
+  was. ``o_repair_fail`` clears when a later run succeeds.
 
 Resets
 ------
