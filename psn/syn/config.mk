@@ -24,6 +24,11 @@ export SYNTH_HIERARCHICAL = 1
 export ABC_CLOCK_PERIOD_IN_PS = 2500
 export ADDER_MAP_FILE :=
 
+# The repair controller's buffer of 256 words is 8,192 bits of flops. We keep it in flops rather
+# than the platform's RAM macro of that shape, which has no simulation model, so the flow must
+# accept a memory of that size.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
