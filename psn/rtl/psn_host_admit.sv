@@ -39,13 +39,18 @@ module psn_host_admit
 
     // Control
     input logic [1:0] i_ctrl_src,
+    input logic [1:0] i_ctrl_src_nxt,
+    input logic       i_flush_cmd,
+    input logic       i_flush_start,
     input logic       i_flushing,
-    input logic       i_flush_next,
+    input logic       i_flushing_nxt,
 
     // Return occupancy
     input logic [ST_LEVEL_W-1:0] i_st_level,
+    input logic                  i_st_push,
     input logic                  i_st_pop,
     input logic [RX_LEVEL_W-1:0] i_rx_level,
+    input logic                  i_rx_push,
     input logic                  i_rx_pop,
 
     // Bus to the first node
@@ -62,6 +67,7 @@ module psn_host_admit
 
     // Status
     output source_e o_active,
+    output logic    o_repair_owns,
     output logic    o_pending,
     output logic    o_frame_open,
     output logic    o_gap_running,
@@ -94,12 +100,17 @@ module psn_host_admit
   logic [W-1:0] tp_data_r;
 
   // Source selection
-  source_e req_nxt, req_r;
+  logic rep_request_r;
+  source_e req;
+  source_e req_ahead;
   source_e active_nxt, active_r;
   source_e active_ahead;
   logic switch_now;
+  logic switch_ahead;
 
   // Commit
+  logic taking;
+  logic taking_ahead;
   logic pin_commit;
   logic st_take;
   logic tx_take;
@@ -147,7 +158,7 @@ module psn_host_admit
   // Gap
   logic [HDR_GAP_W-1:0] gap_left_nxt, gap_left_r;
   logic gap_active;
-  logic gap_status_r;
+  logic gap_status_nxt, gap_status_r;
 
   // Credits
   logic [ST_LEVEL_W-1:0] st_used_nxt, st_used_r;
@@ -172,26 +183,35 @@ module psn_host_admit
   end
 
   // Source change
-  // The repair controller's request is registered like CTRL.SRC, so the source of the next
-  // cycle is known one cycle ahead for the registered stream ready.
-  always_comb begin
-    if (i_rep_request) begin
-      req_nxt = SRC_REPAIR;
-    end else if (i_ctrl_src == SRC_REPAIR) begin
-      req_nxt = SRC_PINS;
+  // The repair controller's request is registered and CTRL.SRC comes from its register, so both
+  // are known one cycle ahead for the registered stream ready. A change to the pins waits for the
+  // end of a gap, since the pins are never held back by one.
+  function automatic source_e requested(logic repair, logic [1:0] src);
+    if (repair) begin
+      return SRC_REPAIR;
+    end else if (src == SRC_REPAIR) begin
+      return SRC_PINS;
     end else begin
-      req_nxt = source_e'(i_ctrl_src);
+      return source_e'(src);
     end
-    switch_now = (req_r != active_r) && !frame_open_r;
-    active_nxt = switch_now ? req_r : active_r;
+  endfunction
+
+  always_comb begin
+    req = requested(rep_request_r, i_ctrl_src);
+    req_ahead = requested(i_rep_request, i_ctrl_src_nxt);
+    switch_now = (req != active_r) && !frame_open_r && !((req == SRC_PINS) && gap_status_r);
+    active_nxt = switch_now ? req : active_r;
   end
 
   // Commit
+  // A flush takes nothing from the cycle after its command. A pin word is judged by the flush
+  // state of its admission cycle, so the last flushing cycle still takes one.
   assign gap_active = (gap_left_r != '0);
-  assign pin_commit = tp_vld_r && (active_nxt == SRC_PINS) && !i_flushing;
+  assign taking = !i_flushing && !i_flush_start;
+  assign pin_commit = tp_vld_r && (active_nxt == SRC_PINS) && !i_flushing_nxt;
   assign st_take = i_st_tvalid && tready_r;
   assign tx_take = tx_ok_r && i_tx_vld;
-  assign rep_granted = (active_nxt == SRC_REPAIR) && !i_flushing && !gap_active;
+  assign rep_granted = (active_nxt == SRC_REPAIR) && taking && !gap_active;
   assign rep_take = i_rep_word_vld && rep_granted;
 
   always_comb begin
@@ -278,7 +298,10 @@ module psn_host_admit
     small_last_nxt = small_last_r;
     end_bits_nxt = end_bits_r;
 
-    if (in_header) begin
+    if (i_flush_start) begin
+      frame_open_nxt = 1'b0;
+      in_payload_nxt = 1'b0;
+    end else if (in_header) begin
       type_nxt = cur_type;
       hdr_nxt = hdr_now;
       parity_nxt = parity_now;
@@ -312,13 +335,19 @@ module psn_host_admit
     if (last_hdr_word && hdr_good && (cur_type inside {FRAME_CAPTURE, FRAME_RESET})) begin
       gap_left_nxt = gap_field;
     end
+    gap_status_nxt = gap_active;
+    if (i_flush_start) begin
+      gap_left_nxt   = '0;
+      gap_status_nxt = 1'b0;
+    end
   end
 
   // Credits, counted as words in flight plus words held by the return
+  // A flush drops every word in flight, so the credits fall back to the buffers' own levels.
   always_comb begin
-    if (i_flushing) begin
-      st_used_nxt = i_st_level - ST_LEVEL_W'(i_st_pop);
-      rx_used_nxt = i_rx_level - RX_LEVEL_W'(i_rx_pop);
+    if (i_flushing || i_flush_start) begin
+      st_used_nxt = i_st_level + ST_LEVEL_W'(i_st_push) - ST_LEVEL_W'(i_st_pop);
+      rx_used_nxt = i_rx_level + RX_LEVEL_W'(i_rx_push) - RX_LEVEL_W'(i_rx_pop);
     end else begin
       st_used_nxt = st_used_r + ST_LEVEL_W'(st_take) - ST_LEVEL_W'(i_st_pop);
       rx_used_nxt = rx_used_r + RX_LEVEL_W'(tx_take) - RX_LEVEL_W'(i_rx_pop);
@@ -328,17 +357,20 @@ module psn_host_admit
   // Ready for the next cycle, from the state that this cycle leaves
   always_comb begin
     open_ahead = frame_open_nxt;
-    active_ahead = ((req_nxt != active_nxt) && !open_ahead) ? req_nxt : active_nxt;
-    tready_nxt = (active_ahead == SRC_STREAM) && !i_flush_next && (gap_left_nxt == '0) &&
+    switch_ahead = (req_ahead != active_nxt) && !open_ahead &&
+        !((req_ahead == SRC_PINS) && gap_status_nxt);
+    active_ahead = switch_ahead ? req_ahead : active_nxt;
+    taking_ahead = !i_flushing_nxt && !i_flush_cmd;
+    tready_nxt = (active_ahead == SRC_STREAM) && taking_ahead && (gap_left_nxt == '0) &&
         (32'(st_used_nxt) < STREAM_RET_DEPTH);
-    apb_ahead = (active_ahead == SRC_APB) && !i_flush_next && (gap_left_nxt == '0);
+    apb_ahead = (active_ahead == SRC_APB) && taking_ahead && (gap_left_nxt == '0);
     tx_ok_nxt = apb_ahead && (32'(rx_used_nxt) < RX_DEPTH);
     rx_wait_nxt = apb_ahead && !tx_ok_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_r <= SRC_PINS;
+      rep_request_r <= 1'b0;
       active_r <= SRC_PINS;
       frame_open_r <= 1'b0;
       in_payload_r <= 1'b0;
@@ -362,7 +394,7 @@ module psn_host_admit
       o_ring_sof <= 1'b0;
       o_ring_data <= '0;
     end else begin
-      req_r <= req_nxt;
+      rep_request_r <= i_rep_request;
       active_r <= active_nxt;
       frame_open_r <= frame_open_nxt;
       in_payload_r <= in_payload_nxt;
@@ -376,7 +408,7 @@ module psn_host_admit
       end_bits_r <= end_bits_nxt;
       product_r <= hdr_r[HDR_K_LSB+:HDR_K_W] * hdr_r[HDR_P_LSB+:HDR_P_W];
       gap_left_r <= gap_left_nxt;
-      gap_status_r <= gap_active;
+      gap_status_r <= gap_status_nxt;
       st_used_r <= st_used_nxt;
       rx_used_r <= rx_used_nxt;
       tready_r <= tready_nxt;
@@ -400,7 +432,8 @@ module psn_host_admit
   assign o_route_enum_done = in_payload && (type_r == FRAME_ENUM) && payload_last;
 
   assign o_active = active_r;
-  assign o_pending = (req_r != active_r);
+  assign o_repair_owns = (active_nxt == SRC_REPAIR);
+  assign o_pending = (req != active_r);
   assign o_frame_open = frame_open_r;
   assign o_gap_running = gap_status_r;
   assign o_rx_held = rx_wait_r && i_tx_vld;
@@ -420,17 +453,26 @@ module psn_host_admit
   // The registered readies were predicted for the source that owns this cycle
   a_tready_predicted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tready_r |-> active_nxt == SRC_STREAM && !i_flushing && !gap_active &&
+      tready_r |-> active_nxt == SRC_STREAM && taking && !gap_active &&
       32'(st_used_r) < STREAM_RET_DEPTH);
 
   a_tx_predicted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tx_ok_r |-> active_nxt == SRC_APB && !i_flushing && !gap_active &&
+      tx_ok_r |-> active_nxt == SRC_APB && taking && !gap_active &&
       32'(rx_used_r) < RX_DEPTH);
 
   a_no_commit_flushing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_flushing |-> !commit_vld);
+      i_flushing_nxt |-> !commit_vld);
+
+  a_flush_closes_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush_start |=> !frame_open_r && !gap_active && !o_gap_running);
+
+  // The pins never take the ring while a gap runs
+  a_no_pin_change_in_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_nxt == SRC_PINS && active_r != SRC_PINS |-> !gap_status_r);
 
   a_no_internal_commit_in_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

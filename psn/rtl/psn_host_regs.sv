@@ -31,7 +31,9 @@ module psn_host_regs
 
     // Control
     output logic [1:0] o_ctrl_src,
-    output logic       o_flush_start,
+    output logic [1:0] o_ctrl_src_nxt,
+    output logic       o_flush_cmd,
+    input  logic       i_repair_owns,
 
     // TX FIFO head
     output logic         o_tx_vld,
@@ -161,6 +163,8 @@ module psn_host_regs
   logic [BUFFER_ADDR_W-1:0] word_nxt, word_r;
   logic waited_r;
   logic strobe_bad_nxt, strobe_bad_r;
+  logic [1:0] src_data_nxt, src_data_r;
+  logic flush_data_nxt, flush_data_r;
   logic window_wait;
 
   // Access
@@ -171,6 +175,7 @@ module psn_host_regs
   logic tx_write;
   logic tx_refused;
   logic rx_refused;
+  logic flush_refused;
   logic slave_error;
   logic [NUM_SLOTS-1:0] write_slot;
   logic [NUM_SLOTS-1:0] read_slot;
@@ -215,6 +220,8 @@ module psn_host_regs
     window_nxt = apb_setup && window_page;
     strobe_bad_nxt = (i_pstrb != '1);
     word_nxt = i_paddr[BUFFER_ADDR_W+1:2];
+    src_data_nxt = i_pwdata[HCTRL_SRC_LSB+:2];
+    flush_data_nxt = i_pwdata[HCTRL_FLUSH_BIT];
   end
 
   // Window reads wait one cycle for the buffer
@@ -229,7 +236,9 @@ module psn_host_regs
     tx_write = write_r && (slot_r[SLOT_TX_DATA] || slot_r[SLOT_TX_DATA_SOF]);
     tx_refused = tx_write && tx_full;
     rx_refused = !write_r && slot_r[SLOT_RX_DATA] && !i_rx_vld;
-    slave_error = unmapped || read_only_write || strobe_bad || tx_refused || rx_refused;
+    flush_refused = write_r && slot_r[SLOT_CTRL] && flush_data_r && i_repair_owns;
+    slave_error = unmapped || read_only_write || strobe_bad || tx_refused || rx_refused ||
+        flush_refused;
     write_slot = (done && write_r && !slave_error) ? slot_r : '0;
     read_slot = (done && !write_r && !slave_error) ? slot_r : '0;
   end
@@ -344,6 +353,8 @@ module psn_host_regs
     window_r <= window_nxt;
     word_r <= word_nxt;
     strobe_bad_r <= strobe_bad_nxt;
+    src_data_r <= src_data_nxt;
+    flush_data_r <= flush_data_nxt;
   end
 
   // Registers
@@ -363,9 +374,7 @@ module psn_host_regs
       cmd_write_r <= 1'b0;
     end else begin
       waited_r <= window_wait;
-      if (write_slot[SLOT_CTRL]) begin
-        src_r <= i_pwdata[HCTRL_SRC_LSB+:2];
-      end
+      src_r <= o_ctrl_src_nxt;
       err_r <= err_nxt;
       err_event_r <= (err_event != '0);
       irq_status_r <= irq_status_nxt;
@@ -387,7 +396,8 @@ module psn_host_regs
   assign o_pslverr = done && slave_error;
 
   assign o_ctrl_src = src_r;
-  assign o_flush_start = write_slot[SLOT_CTRL] && i_pwdata[HCTRL_FLUSH_BIT];
+  assign o_ctrl_src_nxt = write_slot[SLOT_CTRL] ? src_data_r : src_r;
+  assign o_flush_cmd = write_slot[SLOT_CTRL] && flush_data_r;
 
   assign o_tx_vld = !tx_empty;
   assign o_tx_sof = tx_head[W];
@@ -443,6 +453,10 @@ module psn_host_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done && write_r && strobe_bad |=> $stable(src_r) && $stable(irq_enable_r) &&
       $stable(timeout_r) && !cmd_fuse_r && !cmd_readback_r && !cmd_soft_r);
+
+  a_flush_refused_while_repair_owns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_flush_cmd |-> !i_repair_owns);
 
   a_commands_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,8 +1,9 @@
 // Return side of the host. Every valid word back from the ring pops the oldest route tag and goes
 // to the source that sent it: the output pins, the stream return buffer, the RX FIFO or the repair
-// controller. After a reset or a flush command we discard every return and hold the route FIFO
-// clear until the ring has been idle for MAX_RING_LATENCY cycles. Marks in the route tag find the
-// first word and the count word of each ENUM, which give the ring latency and the node count.
+// controller. A flush starts in the cycle after its command, which takes no word and clears the
+// route FIFO and the ENUM latency count, and from the next cycle on we discard every return until
+// the ring has been idle for MAX_RING_LATENCY cycles. Marks in the route tag find the first word and
+// the count word of each ENUM, which give the ring latency and the node count.
 module psn_host_return
   import psn_pkg::*;
 #(
@@ -38,6 +39,7 @@ module psn_host_return
     output logic [         W-1:0] o_sr_tdata,
     output logic                  o_sr_tuser,
     output logic [ST_LEVEL_W-1:0] o_st_level,
+    output logic                  o_st_push,
     output logic                  o_st_pop,
 
     // RX FIFO
@@ -46,6 +48,7 @@ module psn_host_return
     output logic                  o_rx_sof,
     output logic [         W-1:0] o_rx_data,
     output logic [RX_LEVEL_W-1:0] o_rx_level,
+    output logic                  o_rx_push,
 
     // Returns to the repair controller
     output logic         o_rep_ret_vld,
@@ -53,10 +56,12 @@ module psn_host_return
     output logic [W-1:0] o_rep_ret_data,
 
     // Flush
-    input  logic i_flush_start,
+    input  logic i_flush_cmd,
+    input  logic i_flush_now,
     input  logic i_repair_auto,
+    output logic o_flush_start,
     output logic o_flushing,
-    output logic o_flush_next,
+    output logic o_flushing_nxt,
     output logic o_auto_start,
 
     // ENUM result
@@ -85,6 +90,8 @@ module psn_host_return
   } route_t;
 
   // Flush
+  logic flush_req_r;
+  logic flush_start;
   logic flushing_nxt, flushing_r;
   logic [IDLE_W-1:0] idle_nxt, idle_r;
   logic flush_end;
@@ -134,31 +141,36 @@ module psn_host_return
   logic [LATENCY_W-1:0] enum_latency_r;
 
   // Flush
+  // A lost return starts the flush at once, because the controller has dropped the ring and no
+  // other source owns it yet.
   always_comb begin
+    flush_start = flush_req_r || i_flush_now;
     flush_end = flushing_r && !i_ring_vld && (32'(idle_r) + 1 == MAX_RING_LATENCY);
-    flushing_nxt = i_flush_start || (flushing_r && !flush_end);
+    flushing_nxt = flush_start || (flushing_r && !flush_end);
     idle_nxt = '0;
     if (flushing_r && !i_ring_vld && !flush_end) begin
       idle_nxt = idle_r + 1'b1;
     end
-    if (i_flush_start) begin
+    if (flush_start) begin
       idle_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      flush_req_r <= 1'b0;
       flushing_r <= 1'b1;
       idle_r <= '0;
       first_flush_r <= 1'b1;
       auto_start_r <= 1'b0;
     end else begin
+      flush_req_r <= i_flush_cmd;
       flushing_r <= flushing_nxt;
       idle_r <= idle_nxt;
-      if (flush_end && !i_flush_start) begin
+      if (flush_end && !flush_start) begin
         first_flush_r <= 1'b0;
       end
-      auto_start_r <= flush_end && !i_flush_start && first_flush_r && i_repair_auto;
+      auto_start_r <= flush_end && !flush_start && first_flush_r && i_repair_auto;
     end
   end
 
@@ -176,7 +188,7 @@ module psn_host_return
   ) u_route (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_clear    (flushing_r),
+      .i_clear    (flush_start),
       .i_push     (i_route_push),
       .i_push_data(route_in),
       .i_pop      (route_pop),
@@ -265,7 +277,7 @@ module psn_host_return
     end else if (lat_run_r && (lat_count_r != '1)) begin
       lat_count_nxt = lat_count_r + 1'b1;
     end
-    if (flushing_r) begin
+    if (flush_start) begin
       lat_run_nxt = 1'b0;
     end
     latency_nxt = enum_stop ? lat_count_r : latency_r;
@@ -311,18 +323,21 @@ module psn_host_return
   assign o_sr_tvalid = !st_empty;
   assign o_sr_tdata = st_head[W-1:0];
   assign o_sr_tuser = st_head[W];
+  assign o_st_push = to_stream;
   assign o_st_pop = st_pop;
 
   assign o_rx_vld = !rx_empty;
   assign o_rx_sof = rx_head[W];
   assign o_rx_data = rx_head[W-1:0];
+  assign o_rx_push = to_apb;
 
   assign o_rep_ret_vld = rep_vld_r;
   assign o_rep_ret_sof = rep_sof_r;
   assign o_rep_ret_data = rep_data_r;
 
+  assign o_flush_start = flush_start;
   assign o_flushing = flushing_r;
-  assign o_flush_next = flushing_nxt;
+  assign o_flushing_nxt = flushing_nxt;
   assign o_auto_start = auto_start_r;
 
   assign o_enum_valid = enum_valid_r;
@@ -351,9 +366,15 @@ module psn_host_return
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_route_push |-> !route_full);
 
+  // Only a pin word taken in the last flushing cycle gets a route tag during a flush
   a_no_push_flushing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flushing_r |-> !i_route_push);
+      i_route_push |-> !flushing_nxt);
+
+  // Nothing of an older frame is left once a flush has started
+  a_flush_clears_routes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_start |=> route_empty && !lat_run_r);
 
   a_flush_discards :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -83,6 +83,7 @@ module psn_host_top
   logic route_enum_count;
   logic route_enum_done;
   source_e active;
+  logic repair_owns;
   logic pending;
   logic frame_open;
   logic gap_running;
@@ -101,14 +102,16 @@ module psn_host_top
   logic [W-1:0] sr_tdata;
   logic sr_tuser;
   logic [ST_LEVEL_W-1:0] st_level;
+  logic st_push;
   logic st_pop;
   logic rx_vld;
   logic rx_sof;
   logic [W-1:0] rx_data;
   logic [RX_LEVEL_W-1:0] rx_level;
+  logic rx_push;
   logic rx_pop;
   logic flushing;
-  logic flush_next;
+  logic flushing_nxt;
   logic flush_start;
   logic flush_cmd;
   logic auto_start;
@@ -124,6 +127,7 @@ module psn_host_top
   logic [DATA_W-1:0] prdata;
   logic pslverr;
   logic [1:0] ctrl_src;
+  logic [1:0] ctrl_src_nxt;
   logic tx_vld;
   logic tx_sof;
   logic [W-1:0] tx_data;
@@ -188,11 +192,16 @@ module psn_host_top
       .i_rep_word_data   (rep_word_data),
       .o_rep_granted     (rep_granted),
       .i_ctrl_src        (ctrl_src),
+      .i_ctrl_src_nxt    (ctrl_src_nxt),
+      .i_flush_cmd       (flush_cmd),
+      .i_flush_start     (flush_start),
       .i_flushing        (flushing),
-      .i_flush_next      (flush_next),
+      .i_flushing_nxt    (flushing_nxt),
       .i_st_level        (st_level),
+      .i_st_push         (st_push),
       .i_st_pop          (st_pop),
       .i_rx_level        (rx_level),
+      .i_rx_push         (rx_push),
       .i_rx_pop          (rx_pop),
       .o_ring_vld        (ring_vld),
       .o_ring_sof        (ring_sof),
@@ -203,6 +212,7 @@ module psn_host_top
       .o_route_enum_count(route_enum_count),
       .o_route_enum_done (route_enum_done),
       .o_active          (active),
+      .o_repair_owns     (repair_owns),
       .o_pending         (pending),
       .o_frame_open      (frame_open),
       .o_gap_running     (gap_running),
@@ -236,19 +246,23 @@ module psn_host_top
       .o_sr_tdata        (sr_tdata),
       .o_sr_tuser        (sr_tuser),
       .o_st_level        (st_level),
+      .o_st_push         (st_push),
       .o_st_pop          (st_pop),
       .i_rx_pop          (rx_pop),
       .o_rx_vld          (rx_vld),
       .o_rx_sof          (rx_sof),
       .o_rx_data         (rx_data),
       .o_rx_level        (rx_level),
+      .o_rx_push         (rx_push),
       .o_rep_ret_vld     (rep_ret_vld),
       .o_rep_ret_sof     (rep_ret_sof),
       .o_rep_ret_data    (rep_ret_data),
-      .i_flush_start     (flush_start),
+      .i_flush_cmd       (flush_cmd),
+      .i_flush_now       (repair_lost),
       .i_repair_auto     (i_repair_auto && REPAIR_EN),
+      .o_flush_start     (flush_start),
       .o_flushing        (flushing),
-      .o_flush_next      (flush_next),
+      .o_flushing_nxt    (flushing_nxt),
       .o_auto_start      (auto_start),
       .o_enum_valid      (enum_valid),
       .o_enum_nodes      (enum_nodes),
@@ -276,7 +290,9 @@ module psn_host_top
       .o_prdata        (prdata),
       .o_pslverr       (pslverr),
       .o_ctrl_src      (ctrl_src),
-      .o_flush_start   (flush_cmd),
+      .o_ctrl_src_nxt  (ctrl_src_nxt),
+      .o_flush_cmd     (flush_cmd),
+      .i_repair_owns   (repair_owns),
       .o_tx_vld        (tx_vld),
       .o_tx_sof        (tx_sof),
       .o_tx_data       (tx_data),
@@ -416,12 +432,11 @@ module psn_host_top
     };
   end
 
-  // A run that lost a return leaves stale route tags, so we flush as if CTRL.FLUSH had been
-  // written. The failure shows as the error pulse with state failed and code 13, one cycle after
-  // the controller dropped its request.
+  // A run that lost a return leaves stale route tags behind, so we flush. The failure shows as
+  // the error pulse with state failed and code 13, one cycle after the controller dropped its
+  // request.
   assign repair_lost = REPAIR_EN && repair_err && (repair_state == REPAIR_FAILED) &&
       (repair_error == RERR_RETURN_LOST);
-  assign flush_start = flush_cmd || repair_lost;
 
   // Outputs, idle from the first cycle of a reset
   assign o_tp_vld = tp_vld && rst_n;

@@ -6,4 +6,5 @@ psn/rtl/psn_host_admit.sv
 psn/rtl/psn_host_return.sv
 psn/rtl/psn_host_regs.sv
 psn/rtl/psn_host_top.sv
+psn/dv/unit/host/tb_host_bench.sv
 psn/dv/unit/host/tb_host.sv

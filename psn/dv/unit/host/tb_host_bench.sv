@@ -1,9 +1,14 @@
-// Unit test of the scan network host, with the ring closed by a delay line of a few model nodes
-module tb_host;
+// Host test bench of one bus width, with the ring closed by a delay line of a few model nodes
+module tb_host_bench #(
+    parameter int unsigned W = 16
+) (
+    output bit o_done,
+    output int o_errors,
+    output int o_checks
+);
 
   import psn_pkg::*;
 
-  localparam int unsigned W = 16;
   localparam int unsigned MAX_LAT = 40;
   localparam int unsigned TIMEOUT_CYCLES = 200000;
 
@@ -111,7 +116,7 @@ module tb_host;
     checks++;
     if (!ok) begin
       errors++;
-      $display("ERROR cycle %0d: %s", cycle, what);
+      $display("ERROR W=%0d cycle %0d: %s", W, cycle, what);
       if (errors > 30) $fatal(1, "TEST FAILED: too many errors");
     end
   endfunction
@@ -260,6 +265,9 @@ module tb_host;
   word_t pin_sent[longint];
   word_t tx_written[$];
   bit pins_expected = 1;
+  bit pins_strict = 1;
+  bit exact_return = 0;
+  int unsigned ring_drop = 0;
   int unsigned admitted_apb = 0;
   int unsigned popped_rx = 0;
   int unsigned max_apb_out = 0;
@@ -334,17 +342,23 @@ module tb_host;
       admit_log_cycle.push_back(cycle);
       admit_log_src.push_back(entry.src);
       entry.word = ring_transform(word);
-      ring_line[entry.ring_cycle] = entry.word;
-      ring_line_vld[entry.ring_cycle] = 1;
-      case (entry.src)
-        SRC_PINS: expect_pins.push_back(entry);
-        SRC_STREAM: expect_stream.push_back(entry);
-        default: expect_apb.push_back(entry);
-      endcase
+      // A node in reset loses the word
+      if (ring_drop != 0) begin
+        ring_drop--;
+      end else begin
+        ring_line[entry.ring_cycle] = entry.word;
+        ring_line_vld[entry.ring_cycle] = 1;
+      end
+      if (ring_line_vld.exists(entry.ring_cycle))
+        case (entry.src)
+          SRC_PINS: expect_pins.push_back(entry);
+          SRC_STREAM: expect_stream.push_back(entry);
+          default: expect_apb.push_back(entry);
+        endcase
     end else begin
       check(!stream_taken.exists(cycle - 1), "stream word taken but not admitted");
-      check(!(pins_expected && pin_sent.exists(cycle - 2) && rst_n && !flushing_expected),
-            "pin word not admitted");
+      check(!(pins_expected && pins_strict && pin_sent.exists(cycle - 2
+            ) && rst_n && !flushing_expected), "pin word not admitted");
     end
     check(ring_out_vld || (!ring_out_sof && ring_out_data == '0), "idle ring word not zero");
   end
@@ -442,6 +456,9 @@ module tb_host;
         automatic expect_t entry = expect_stream.pop_front();
         check({sr_tuser, sr_tdata} == entry.word, $sformatf(
               "stream return %h, expected %h", {sr_tuser, sr_tdata}, entry.word));
+        if (exact_return)
+          check(cycle == entry.ring_cycle + 1, $sformatf(
+                "stream return in %0d, on i_ring in %0d", cycle, entry.ring_cycle));
       end
     end
   end
@@ -634,19 +651,20 @@ module tb_host;
     return last_end;
   endfunction
 
-  // Pin words sent around the end of a flush: exactly those sent from the last flushing cycle on
-  // are admitted
+  // Pin words sent around the end of a flush: a word is admitted two cycles after it was sent
+  // when that cycle is past the flush, so the first one was sent in the cycle before the last
+  // flushing cycle
   task automatic probe_flush_end(longint last_flush);
     int unsigned admitted_before = admitted_count[SRC_PINS];
     int unsigned expected = 0;
     while (cycle < last_flush - 4) idle(1);
-    for (int i = 0; i < 8; i++) pin_queue.push_back({1'b0, 16'(16'h7100 + i)});
+    for (int i = 0; i < 8; i++) pin_queue.push_back({1'b0, W'(16'h7100 + i)});
     wait (cycle == last_flush);
-    #1 flushing_expected = 0;
-    idle(2);
-    pins_expected = 1;
+    #1 pins_expected = 1;
+    idle(1);
+    flushing_expected = 0;
     idle(10);
-    foreach (pin_sent[sent_cycle]) if (sent_cycle >= last_flush) expected++;
+    foreach (pin_sent[sent_cycle]) if (sent_cycle >= last_flush - 1) expected++;
     check(admitted_count[SRC_PINS] - admitted_before == expected && expected >= 4, $sformatf(
           "pins admitted %0d words after the flush, expected %0d",
           admitted_count[SRC_PINS] - admitted_before,
@@ -700,17 +718,17 @@ module tb_host;
     pins_expected = 0;
     while (cycle < release_cycle + MAX_LAT - 3) idle(1);
     for (int i = 0; i < 8; i++) begin
-      automatic word_t word = {1'b0, 16'(16'h7000 + i)};
+      automatic word_t word = {1'b0, W'(16'h7000 + i)};
       pin_queue.push_back(word);
     end
     wait (cycle == release_cycle + 1 + MAX_LAT);
-    #1 flushing_expected = 0;
-    idle(2);
-    pins_expected = 1;
+    #1 pins_expected = 1;
+    idle(1);
+    flushing_expected = 0;
     idle(10);
     expected_pins = 0;
-    foreach (pin_sent[sent_cycle]) if (sent_cycle >= release_cycle + 1 + MAX_LAT) expected_pins++;
-    check(expected_pins == 5 && admitted_count[SRC_PINS] == expected_pins, $sformatf(
+    foreach (pin_sent[sent_cycle]) if (sent_cycle >= release_cycle + MAX_LAT) expected_pins++;
+    check(expected_pins == 6 && admitted_count[SRC_PINS] == expected_pins, $sformatf(
           "pins admitted %0d words after the flush, expected %0d",
           admitted_count[SRC_PINS],
           expected_pins
@@ -787,7 +805,6 @@ module tb_host;
       expect_reg(HREG_ERR, 32'hFF, 32'h28, "HDR_ERR and FRAMING_ERR of a bad header");
       write_reg(HREG_ERR, 32'hFF);
       pin_queue.push_back(good[0]);
-      pin_queue.push_back(good[1]);
       foreach (good[i]) pin_queue.push_back(good[i]);
       idle(8);
       expect_reg(HREG_ERR, 32'hFF, 32'h10, "TRUNC");
@@ -808,7 +825,7 @@ module tb_host;
     idle(2);
     expect_reg(HREG_STATUS, 32'h7, {29'd0, 1'b0, SRC_APB}, "APB source active");
     pins_expected = 0;
-    pin_queue.push_back({1'b1, 16'h0001});
+    pin_queue.push_back({1'b1, W'(1)});
     idle(4);
     expect_reg(HREG_ERR, 32'hFF, 32'h40, "PIN_IGNORED");
     write_reg(HREG_ERR, 32'hFF);
@@ -816,13 +833,13 @@ module tb_host;
     push_tx(read_frame(5, 7));
     push_tx(read_frame(40, 0));
     push_tx(write_frame(2, 2, 32'h3));
-    wait_rx_level(16);
-    read_rx(16);
+    wait_rx_level(4 * (64 / W));
+    read_rx(4 * (64 / W));
     check(expect_apb.size() == 0, "APB frames left over");
 
     // A LOAD longer than the RX FIFO, with the RX FIFO unread
     begin
-      automatic frame_t frame = load_frame(1, 50, 16, 7);
+      automatic frame_t frame = load_frame(1, 50, W, 7);
       automatic int unsigned sent = 0;
       max_apb_out = 0;
       while (sent < frame.size()) begin
@@ -864,7 +881,7 @@ module tb_host;
     // TX overflow, with the pins owning the ring so that the FIFO fills
     write_reg(HREG_CTRL, SRC_PINS);
     pins_expected = 1;
-    for (int i = 0; i < 8; i++) push_tx(write_frame(2, 6, 32'(i)));
+    for (int i = 0; i < int'(TX_DEPTH * W / 64); i++) push_tx(write_frame(2, 6, 32'(i)));
     apb(1, HREG_TX_DATA, 32'h0, value, err, done_cycle, 4'hF, waits);
     check(err, "TX write when full not refused");
     expect_reg(HREG_FIFO_STATUS, 32'h00FF_0000, {8'd0, 8'd32, 16'd0}, "TX full");
@@ -955,19 +972,26 @@ module tb_host;
     end
     idle(40);
     apb(1, HREG_CTRL, 32'h100 | SRC_STREAM, value, err, done_cycle, 4'hF, waits);
-    flush_cycle = done_cycle + 1;
+    flush_cycle = done_cycle + 2;
     flushing_expected = 1;
     discard_from(flush_cycle);
-    // The word committed in the command's own cycle is seen on o_ring one cycle later
+    // The word taken in the command's own cycle is seen on o_ring one cycle later
     idle(1);
     discard_from(flush_cycle);
-    expect_reg(HREG_STATUS, 32'h8, 32'h8, "FLUSHING after the command");
+    expect_reg(HREG_STATUS, 32'h18, 32'h8, "FLUSHING, and the cut LOAD closed, after the command");
+    check(last_admit[SRC_STREAM] == done_cycle + 1, $sformatf(
+          "last stream word before the flush admitted in %0d, command in %0d",
+          last_admit[SRC_STREAM],
+          done_cycle
+          ));
     wait (cycle == flush_end(flush_cycle));
     idle(1);
     flushing_expected = 0;
     expect_reg(HREG_STATUS, 32'h8, 32'h0, "flush not over");
     wait_stream_done();
-    expect_reg(HREG_ERR, 32'hFF, 32'h0, "no error across the flush");
+    // The rest of the cut LOAD comes after the flush without a sof
+    expect_reg(HREG_ERR, 32'hFF, 32'h20, "only FRAMING_ERR across the flush");
+    write_reg(HREG_ERR, 32'hFF);
 
     // Host reset with words in the ring, then a flush of the exact length
     sink_ready_pct = 100;
@@ -1007,11 +1031,221 @@ module tb_host;
     expect_reg(HREG_ERR, 32'hFF, 32'h04, "LATENCY_ERR");
     check(expect_pins.size() == 0, "pin returns missing");
 
-    $display("checks %0d, errors %0d", checks, errors);
-    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+
+    // Back to the short ring
+    ring_lat = 12;
+    idle(MAX_LAT + 20);
+    write_reg(HREG_ERR, 32'hFF);
+    write_reg(HREG_IRQ_STATUS, 32'hF);
+
+    // Write-only registers read 0 without an error
+    expect_reg(HREG_TX_DATA_SOF, 32'hFFFF_FFFF, 32'h0, "TX_DATA_SOF reads 0");
+    expect_reg(HREG_REPAIR_CMD, 32'hFFFF_FFFF, 32'h0, "REPAIR_CMD reads 0");
+    expect_reg(HREG_REPAIR_STATUS, 32'h4, 32'h0, "REPAIR_STATUS command refused");
+    apb(1, HREG_CTRL, 32'h100, value, err, done_cycle, 4'hE, waits);
+    check(err, "CTRL.FLUSH with a partial strobe not refused");
+    expect_reg(HREG_STATUS, 32'h8, 32'h0, "CTRL.FLUSH with a partial strobe flushed");
+
+    // A lost word leaves a stale route tag, which a flush clears before the next ENUM
+    begin
+      automatic frame_t frame = write_frame(1, 2, 32'h0);
+      automatic frame_t enum_words = enum_frame();
+      ring_drop = 1;
+      foreach (frame[i]) pin_queue.push_back(frame[i]);
+      idle(ring_lat + 10);
+      check(expect_pins.size() == 0, "pin returns of the cut WRITE missing");
+      apb(1, HREG_CTRL, 32'h100 | SRC_PINS, value, err, done_cycle, 4'hF, waits);
+      check(!err, "CTRL.FLUSH refused");
+      flushing_expected = 1;
+      idle(1);
+      wait (cycle == flush_end(done_cycle + 2));
+      idle(1);
+      flushing_expected = 0;
+      write_reg(HREG_ERR, 32'hFF);
+      foreach (enum_words[i]) pin_queue.push_back(enum_words[i]);
+      idle(ring_lat + 10);
+      expect_reg(HREG_ENUM, 32'h0001_FF3F, {15'd0, 1'b1, 8'(ring_lat), 2'd0, 6'(ring_nodes)},
+                 "ENUM after a lost word and a flush");
+      check(expect_pins.size() == 0, "ENUM did not return to the pins");
+    end
+
+    // Flush boundary at the pins: a word sent in the cycle before the command is admitted, one
+    // sent in the command's cycle is not, and the first word admitted after the flush was sent in
+    // the cycle before its last flushing cycle
+    begin
+      automatic longint last_flush;
+      pins_strict = 0;
+      for (int i = 0; i < int'(MAX_LAT) + 80; i++) pin_queue.push_back({1'b0, W'(16'h7200 + i)});
+      idle(5);
+      apb(1, HREG_CTRL, 32'h100 | SRC_PINS, value, err, done_cycle, 4'hF, waits);
+      discard_from(done_cycle + 2);
+      idle(1);
+      discard_from(done_cycle + 2);
+      last_flush = flush_end(done_cycle + 2);
+      while (cycle < last_flush + 4) idle(1);
+      check(last_admit[SRC_PINS] == last_flush + 3, "pins not admitted after the flush");
+      check(first_admit_after(SRC_PINS, done_cycle) == done_cycle + 1, $sformatf(
+            "last pin word before the flush admitted in %0d, command in %0d",
+            first_admit_after(
+                SRC_PINS, done_cycle - 1
+            ),
+            done_cycle
+            ));
+      check(first_admit_after(SRC_PINS, done_cycle + 1) == last_flush + 1, $sformatf(
+            "first pin word after the flush admitted in %0d, last flushing cycle %0d",
+            first_admit_after(
+                SRC_PINS, done_cycle + 1
+            ),
+            last_flush
+            ));
+      wait (pin_queue.size() == 0);
+      idle(ring_lat + 6);
+      pins_strict = 1;
+      write_reg(HREG_ERR, 32'hFF);
+    end
+
+    // Source changes take effect in the cycle after the CTRL.SRC access when no frame is open
+    begin
+      automatic frame_t frame = read_frame(1, 0);
+      automatic int unsigned taken_before = taken_stream;
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+      idle(4);
+      check(taken_stream == taken_before, "stream taken while the pins own the ring");
+      apb(1, HREG_CTRL, SRC_STREAM, value, err, done_cycle, 4'hF, waits);
+      wait_stream_done();
+      check(first_admit_after(SRC_STREAM, done_cycle - 4) == done_cycle + 2, $sformatf(
+            "first stream word admitted in %0d after the change in %0d",
+            first_admit_after(
+                SRC_STREAM, done_cycle - 4
+            ),
+            done_cycle
+            ));
+
+      push_tx(read_frame(2, 0));
+      idle(4);
+      apb(1, HREG_CTRL, SRC_APB, value, err, done_cycle, 4'hF, waits);
+      idle(ring_lat + 10);
+      check(first_admit_after(SRC_APB, done_cycle - 4) == done_cycle + 2, $sformatf(
+            "first APB word admitted in %0d after the change in %0d",
+            first_admit_after(
+                SRC_APB, done_cycle - 4
+            ),
+            done_cycle
+            ));
+      read_rx(64 / W);
+
+      pins_strict = 0;
+      for (int i = 0; i < 12; i++) pin_queue.push_back({1'b0, W'(16'h7300 + i)});
+      idle(3);
+      apb(1, HREG_CTRL, SRC_PINS, value, err, done_cycle, 4'hF, waits);
+      idle(12);
+      check(first_admit_after(SRC_PINS, done_cycle - 4) == done_cycle + 2, $sformatf(
+            "first pin word admitted in %0d after the change in %0d",
+            first_admit_after(
+                SRC_PINS, done_cycle - 4
+            ),
+            done_cycle
+            ));
+      idle(ring_lat + 6);
+      pins_strict = 1;
+      expect_reg(HREG_ERR, 32'hFF, 32'h60, "PIN_IGNORED before the change to the pins");
+      write_reg(HREG_ERR, 32'hFF);
+    end
+
+    // A change to the pins waits for the end of a gap
+    begin
+      automatic frame_t frame = capture_frame(20);
+      automatic longint header_end;
+      write_reg(HREG_CTRL, SRC_STREAM);
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+      wait (stream_queue.size() == 0);
+      idle(2);
+      header_end  = last_admit[SRC_STREAM];
+      pins_strict = 0;
+      for (int i = 0; i < 40; i++) pin_queue.push_back({1'b0, W'(16'h7400 + i)});
+      apb(1, HREG_CTRL, SRC_PINS, value, err, done_cycle, 4'hF, waits);
+      check(done_cycle < header_end + 20, "CTRL.SRC not written inside the gap");
+      expect_reg(HREG_STATUS, 32'h27, {26'd0, 1'b1, 2'd0, 1'b1, SRC_STREAM},
+                 "pins wait for the gap");
+      wait (pin_queue.size() == 0);
+      idle(ring_lat + 6);
+      check(first_admit_after(SRC_PINS, header_end) == header_end + 22, $sformatf(
+            "first pin word admitted in %0d, gap of 20 after %0d",
+            first_admit_after(
+                SRC_PINS, header_end
+            ),
+            header_end
+            ));
+      pins_strict = 1;
+      expect_reg(HREG_ERR, 32'hFF, 32'h60, "no GAP_ERR after waiting for the gap");
+      write_reg(HREG_ERR, 32'hFF);
+    end
+
+    // A flush ends a gap, and the stream is taken right after it
+    begin
+      automatic frame_t frame = capture_frame(400);
+      automatic frame_t next = read_frame(1, 0);
+      automatic longint last_flush;
+      write_reg(HREG_CTRL, SRC_STREAM);
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+      foreach (next[j]) stream_queue.push_back(next[j]);
+      wait (stream_queue.size() == next.size());
+      idle(4);
+      stream_checked = 1;
+      apb(1, HREG_CTRL, 32'h100 | SRC_STREAM, value, err, done_cycle, 4'hF, waits);
+      flushing_expected = 1;
+      gap_end = -1;
+      discard_from(done_cycle + 2);
+      idle(1);
+      discard_from(done_cycle + 2);
+      expect_reg(HREG_STATUS, 32'h28, 32'h08, "gap ended by the flush");
+      last_flush = flush_end(done_cycle + 2);
+      wait (cycle == last_flush);
+      idle(1);
+      flushing_expected = 0;
+      wait_stream_done();
+      check(first_admit_after(SRC_STREAM, done_cycle + 1) == last_flush + 2, $sformatf(
+            "first stream word admitted in %0d, last flushing cycle %0d",
+            first_admit_after(
+                SRC_STREAM, done_cycle + 1
+            ),
+            last_flush
+            ));
+      stream_checked = 0;
+      expect_reg(HREG_ERR, 32'hFF, 32'h0, "no error around the flush of a gap");
+    end
+
+    // Returns are in the stream buffer and the RX FIFO in the cycle after they were on i_ring
+    begin
+      automatic frame_t frame = read_frame(3, 0);
+      automatic longint ring_cycle;
+      exact_return = 1;
+      foreach (frame[j]) stream_queue.push_back(frame[j]);
+      wait_stream_done();
+      exact_return = 0;
+
+      write_reg(HREG_CTRL, SRC_PINS);
+      for (int round = 0; round < 2; round++) begin
+        push_tx(read_frame(4, 0));
+        apb(1, HREG_CTRL, SRC_APB, value, err, done_cycle, 4'hF, waits);
+        ring_cycle = done_cycle + 2 + longint'(ring_lat);
+        // Access phase in the return's own cycle, then in the cycle after it
+        wait (cycle == ring_cycle - 1 + round);
+        #1 apb(0, HREG_FIFO_STATUS, 0, value, err, done_cycle, 4'hF, waits);
+        check(done_cycle == ring_cycle + round && value[7:0] == 8'(round), $sformatf(
+              "RX level %0d in %0d, return on i_ring in %0d", value[7:0], done_cycle, ring_cycle));
+        idle(8);
+        read_rx(64 / W);
+        write_reg(HREG_CTRL, SRC_PINS);
+      end
+    end
+
+    $display("W=%0d: checks %0d, errors %0d", W, checks, errors);
+    o_done = 1'b1;
   end
+
+  assign o_errors = errors;
+  assign o_checks = checks;
 
   // Time-out
   always @(posedge clk) begin
