@@ -217,10 +217,12 @@ class psn_model_host;
         if (!write_only) prdata = reg_read(x, in.paddr);
       end
     end
-    out.tp = tp_r;
+    // The bus output is a register and goes idle from the cycle after the reset starts; the
+    // other outputs are low from its first cycle
+    out.tp = in_rst ? PSN_IDLE : tp_r;
     out.ring = ring_r;
-    out.st_tready = st_tready;
-    out.sr_tvalid = sr_buf.size() != 0;
+    out.st_tready = !in_rst && st_tready;
+    out.sr_tvalid = !in_rst && sr_buf.size() != 0;
     out.sr_tdata = out.sr_tvalid ? sr_buf[0].data : '0;
     out.sr_tuser = out.sr_tvalid ? sr_buf[0].sof : 1'b0;
     out.pready = pready;
@@ -228,11 +230,7 @@ class psn_model_host;
     out.pslverr = pslverr;
     out.fuse_req = 1'b0;
     out.repair_fail = 1'b0;
-    out.irq = |(irq_status & irq_enable);
-  endfunction
-
-  function psn_word_t ring_out();
-    return ring_r;
+    out.irq = !in_rst && |(irq_status & irq_enable);
   endfunction
 
   function void take(longint x, psn_word_t word, bit [1:0] source);
@@ -377,7 +375,7 @@ class psn_model_host;
     else if (flushing) idle_count++;
 
     // Admission of the word taken in x
-    stream_take = st_tready && in.st_tvalid;
+    stream_take = !in_rst && st_tready && in.st_tvalid;
     apb_take = apb_ready_but_credit(x) && rx_credit();
     blocked = gap_left > 0;
     if (blocked) gap_left--;

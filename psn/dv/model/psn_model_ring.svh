@@ -88,7 +88,7 @@ class psn_model_ring;
     end
 
     // Every part reads its neighbour's output register of this cycle
-    word = host.ring_out();
+    word = out.ring;
     foreach (parts[i]) begin
       bus.push_back(word);
       word = parts[i].bus_out();

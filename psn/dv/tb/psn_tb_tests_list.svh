@@ -39,6 +39,9 @@ task automatic test_random(psn_tb_env env);
     bit handshake = $urandom_range(1, 0);
     psn_tb_report::info($sformatf("configuration %0d: P %0d, %0d slices, settle %0d, handshake %0d",
                                   config_index, p, slices.size(), settle, handshake));
+    foreach (slices[s])
+      psn_tb_report::info($sformatf("  node %0d: offset %0d, N_SI %0d, N_SO %0d, RESP %0d", slices[s].node,
+                                    slices[s].offset, slices[s].n_si, slices[s].n_so, slices[s].resp));
     for (int j = 0; j < PSN_SCAN_NODES; j++) env.node_write(SRC_PINS, j, NREG_CTRL, 0);
     env.wait_cycles(16);
     psn_tb_configure(env, slices, handshake, settle);
