@@ -613,8 +613,12 @@ module tb_host_bench #(
   task automatic host_reset(int unsigned cycles);
     @(posedge clk);
     #1 rst_n = 1'b0;
-    // A word taken in the last cycle before the reset never reaches o_ring
-    stream_taken.delete(cycle - 1);
+    // The ring and pin outputs are registers, so the word taken in the last cycle before the
+    // reset is still on o_ring in its first cycle
+    @(negedge clk);
+    check(!pready && !st_tready && !sr_tvalid, "port active in the first reset cycle");
+    @(posedge clk);
+    #1;
     discard_from(cycle);
     expect_apb = {};
     expect_stream = {};
@@ -633,9 +637,10 @@ module tb_host_bench #(
     st_tuser = 1'b0;
     st_tdata = '0;
     pin_queue = {};
-    repeat (cycles) begin
+    repeat (cycles - 1) begin
       @(negedge clk);
-      check(!pready && !st_tready && !ring_out_vld && !sr_tvalid, "port active in reset");
+      check(!pready && !st_tready && !ring_out_vld && !sr_tvalid && !o_tp_vld,
+            "port active in reset");
       @(posedge clk);
       #1;
     end
