@@ -1,6 +1,6 @@
 // Host of the Passau scan network: admission, return routing, registers and, with REPAIR_EN, the
-// repair controller. The bus outputs to the ring and the pins are registers that go idle from the
-// cycle after i_rst_n falls, and every other output is held idle from the first cycle of a reset.
+// repair controller. The bus output to the ring is a register that goes idle from the cycle after
+// i_rst_n falls, and every other output is held idle from the first cycle of a reset.
 module psn_host_top
   import psn_pkg::*;
 #(
@@ -438,15 +438,15 @@ module psn_host_top
   assign repair_lost = REPAIR_EN && repair_err && (repair_state == REPAIR_FAILED) &&
       (repair_error == RERR_RETURN_LOST);
 
-  // Bus outputs, idle from the cycle after the reset starts
-  assign o_tp_vld = tp_vld;
-  assign o_tp_sof = tp_sof;
-  assign o_tp_data = tp_data;
+  // Bus output, idle from the cycle after the reset starts
   assign o_ring_vld = ring_vld;
   assign o_ring_sof = ring_sof;
   assign o_ring_data = ring_data;
 
-  // Handshakes and status, idle from the first cycle of a reset
+  // Other outputs, idle from the first cycle of a reset
+  assign o_tp_vld = tp_vld && rst_n;
+  assign o_tp_sof = tp_sof && rst_n;
+  assign o_tp_data = rst_n ? tp_data : '0;
   assign o_st_tready = st_tready && rst_n;
   assign o_sr_tvalid = sr_tvalid && rst_n;
   assign o_sr_tdata = rst_n ? sr_tdata : '0;

@@ -613,10 +613,10 @@ module tb_host_bench #(
   task automatic host_reset(int unsigned cycles);
     @(posedge clk);
     #1 rst_n = 1'b0;
-    // The ring and pin outputs are registers, so the word taken in the last cycle before the
-    // reset is still on o_ring in its first cycle
+    // The ring output is a register, so the word taken in the last cycle before the reset is
+    // still on o_ring in its first cycle
     @(negedge clk);
-    check(!pready && !st_tready && !sr_tvalid, "port active in the first reset cycle");
+    check(!pready && !st_tready && !sr_tvalid && !o_tp_vld, "port active in the first reset cycle");
     @(posedge clk);
     #1;
     discard_from(cycle);
