@@ -616,7 +616,8 @@ Sources, in the order of ``CTRL.SRC``: 0 tester pins, 1 stream, 2 APB TX FIFO. T
 controller is source 3 and takes the ring when it runs. The active source changes only at a frame
 end. A change written to ``CTRL.SRC`` is pending from the cycle after the access, and takes effect
 in the first cycle *g* in which no frame of the active source is open after the word on
-``o_ring``; a change to the pins also waits until no gap runs. The old source takes nothing after *g*, ``STATUS`` shows the
+``o_ring``; a change to the pins also waits until no gap runs, so after a gap that ends in cycle
+*n* + *G* the first pin word can be admitted in *n* + *G* + 2. The old source takes nothing after *g*, ``STATUS`` shows the
 new source from *g* + 1, and the new source can be admitted from *g* + 1. A source that pauses in mid-frame keeps the
 ring, and its pause is idle cycles.
 
@@ -671,7 +672,8 @@ Flush
   ``MAX_RING_LATENCY`` consecutive cycles without a valid word on ``i_ring``. ``STATUS.FLUSHING``
   is 1 meanwhile. A ``CTRL.FLUSH`` written during a flush restarts the count. A flush closes the
   host's open frame and ends any gap. A ``CTRL.FLUSH`` written while the repair controller has the
-  ring is ignored with ``o_pslverr``. A flush is needed after a node or stage alone was reset with words in the ring.
+  ring (from the cycle in which the change to it takes effect until the change back) is ignored
+  with ``o_pslverr``. A flush is needed after a node or stage alone was reset with words in the ring.
 
 ENUM result
   When the first word of an ENUM is admitted in cycle *n* and returns on ``i_ring`` in cycle *d*,
@@ -894,8 +896,8 @@ to the record's value and every other memory to 0. The run ends when the last wo
 has come by then. ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
 ``IRQ_STATUS.REPAIR_DONE`` (and ``o_irq``, if enabled) from *d* + 3. A failed run shows the same
 one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
-and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails and the
-host starts a flush.
+and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails, the host takes no word in the cycle in which the
+failure shows, and it flushes from the next cycle.
 
 Readback and soft repair
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -931,9 +933,10 @@ a part's bus output is idle and its core outputs take their functional values.
   are back at their reset values, so the ring needs a new ENUM.
 * A host reset alone stops admission, drops its FIFOs and buffers and flushes. Words of the old
   frames that come back are discarded.
-* ``o_pready`` is low, ``o_st_tready`` is low and ``o_fuse_req`` is low while the host is in reset
-  or flushing (``o_pready`` only in reset). The first APB access after a reset can come in the
-  first cycle after reset ends.
+* ``o_pready``, ``o_st_tready`` and ``o_fuse_req`` are low while the host is in reset, and
+  ``o_st_tready`` also while it flushes. The host's other outputs, ``o_ring`` aside, are 0 from
+  the first cycle of its reset. The first APB access after a reset can come in the first cycle
+  after reset ends.
 * A reset during a repair load leaves that chain part-loaded without an update, so the repair
   latches keep the value of the last completed update (their reset value after a chip reset).
 

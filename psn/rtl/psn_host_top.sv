@@ -459,12 +459,5 @@ module psn_host_top
   assign o_repair_fail = repair_fail && rst_n;
   assign o_irq = irq && rst_n;
 
-`ifndef SYNTHESIS
-  // verilog_format: off
-  a_no_fuse_request_flushing :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      flushing |-> !o_fuse_req);
-  // verilog_format: on
-`endif
 
 endmodule
