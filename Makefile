@@ -12,6 +12,7 @@
 # make equiv   eqy proof that the wrapped partition with test mode off is the functional one
 # make tfcov   transition-fault coverage of the demonstrator, ES against LOC
 # make coverage line and branch coverage of the RTL and the test plan's cover points
+# make psn-...  the same checks of the Passau scan network, listed in psn/psn.mk
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -220,16 +221,18 @@ mutants-run:
 # The CI run. Formal tasks are single-threaded, so formal runs beside the other targets with
 # its own FORMAL_JOBS, while lint, elab, test, coverage and mutants share TEST_JOBS one after the
 # other. Every target runs even when an earlier one fails, and the closing line counts them all.
-CI_SEQUENCE ?= lint elab test coverage mutants
-CI_BESIDE ?= formal
+CI_SEQUENCE ?= lint elab test coverage mutants psn-lint psn-elab psn-test psn-mutants
+CI_BESIDE ?= formal psn-formal
 CI_JOBS ?= $(TEST_JOBS)
 
 ci: $(VENV)/.stamp
 	@mkdir -p $(RESULTS_DIR) $(LOG_DIR); touch $(RESULTS_DIR)/.ci_start
 	@start=$$(date +%s); \
-	  ( $(MAKE) --no-print-directory $(CI_BESIDE) FORMAL_JOBS=$(FORMAL_JOBS) \
-	      > $(LOG_DIR)/$(CI_BESIDE).txt 2>&1; \
-	    echo "$(CI_BESIDE) ended after $$(( $$(date +%s) - start )) s" ) & beside=$$!; \
+	  ( for target in $(CI_BESIDE); do \
+	      $(MAKE) --no-print-directory $$target FORMAL_JOBS=$(FORMAL_JOBS) \
+	        > $(LOG_DIR)/$$target.txt 2>&1; \
+	      echo "$$target ended after $$(( $$(date +%s) - start )) s"; \
+	    done ) & beside=$$!; \
 	  for target in $(CI_SEQUENCE); do \
 	    echo "== $$target"; \
 	    jobs=; [ $$target = coverage ] && jobs="-j $(CI_JOBS)"; \
@@ -237,7 +240,8 @@ ci: $(VENV)/.stamp
 	      COV_JOBS=$(CI_JOBS) || true; \
 	    echo "$$target ended after $$(( $$(date +%s) - start )) s"; \
 	  done; \
-	  wait $$beside; echo "== $(CI_BESIDE)"; tail -20 $(LOG_DIR)/$(CI_BESIDE).txt
+	  wait $$beside; \
+	  for target in $(CI_BESIDE); do echo "== $$target"; tail -20 $(LOG_DIR)/$$target.txt; done
 	@$(MAKE) --no-print-directory ci-summary CI_SINCE=$(RESULTS_DIR)/.ci_start \
 	  CI_TARGETS="$(CI_SEQUENCE) $(CI_BESIDE)"
 

@@ -472,8 +472,8 @@ whose pulse has not come gets none. ``o_se`` is 1 from *r* + 1 (if it was 0), an
 idle from *r* + 1 + *S*. A handshake capture drops ``o_cap_req`` from *r* + 1 and then waits, busy,
 exactly as after a timeout (with *r* in place of *T*). This holds at any
 point of a handshake capture, also after *b*. A RESET to an idle
-node changes nothing. A LOAD or CAPTURE that starts while the node is busy is ignored with
-``BUSY_ERR``.
+node changes nothing. A LOAD for the node or a CAPTURE that starts while the node is busy is
+ignored with ``BUSY_ERR``.
 
 Repair node
 -----------
