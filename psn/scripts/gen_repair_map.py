@@ -95,6 +95,10 @@ def emit(map_path, out_path, chains):
         "",
         "  import psn_pkg::*;",
         "",
+        "  // Only the host's repair controller and the testbenches read the map, so the other",
+        "  // tops that compile the file list leave every table unused.",
+        "  /* verilator lint_off UNUSEDPARAM */",
+        "",
         "  // Field widths",
         "  localparam int unsigned MAP_COUNT_W = $clog2(MAX_MEMORIES + 1);",
         "  localparam int unsigned MAP_LEN_W = $clog2(MAX_REG_BITS + 1);",
@@ -121,12 +125,10 @@ def emit(map_path, out_path, chains):
         "  // First cell of each memory's register, counted from the scan-in",
         "  // The controller walks the memories in chain order and needs no offsets, while the",
         "  // testbench's chain models place every register by them.",
-        "  /* verilator lint_off UNUSEDPARAM */",
     ]
     lines += table("MAP_REG_CELL", "[MAX_MEMORIES-1:0][MAP_CELL_W-1:0]",
                    [[f"12'd{cell}" for cell in cells] for cells in offsets])
-    lines += ["  /* verilator lint_on UNUSEDPARAM */"]
-    lines += ["", "endpackage"]
+    lines += ["", "  /* verilator lint_on UNUSEDPARAM */", "", "endpackage"]
 
     with open(out_path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -3,6 +3,10 @@ package psn_repair_map_pkg;
 
   import psn_pkg::*;
 
+  // Only the host's repair controller and the testbenches read the map, so the other
+  // tops that compile the file list leave every table unused.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Field widths
   localparam int unsigned MAP_COUNT_W = $clog2(MAX_MEMORIES + 1);
   localparam int unsigned MAP_LEN_W = $clog2(MAX_REG_BITS + 1);
@@ -38,12 +42,12 @@ package psn_repair_map_pkg;
   // First cell of each memory's register, counted from the scan-in
   // The controller walks the memories in chain order and needs no offsets, while the
   // testbench's chain models place every register by them.
-  /* verilator lint_off UNUSEDPARAM */
   localparam logic [MAX_CHAINS-1:0][MAX_MEMORIES-1:0][MAP_CELL_W-1:0] MAP_REG_CELL = '{
       0: '{0: 12'd0, 1: 12'd8, 2: 12'd20, 3: 12'd24, 4: 12'd56, default: '0},
       1: '{0: 12'd0, 1: 12'd24, 2: 12'd30, default: '0},
       default: '0
   };
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
