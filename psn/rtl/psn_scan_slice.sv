@@ -142,6 +142,7 @@ module psn_scan_slice
   logic  [         N_CH-1:0] bits_cur       [    FIELDS];
   logic  [         N_CH-1:0] bits_nxt       [    FIELDS];
   logic  [         N_CH-1:0] field_done     [    FIELDS];
+  logic                      done_cur       [    FIELDS];
   logic                      field_end      [    FIELDS];
   logic  [         N_CH-1:0] si_r;
   logic  [         N_CH-1:0] so_r;
@@ -282,13 +283,19 @@ module psn_scan_slice
 
   // Field bits of the word. A channel's bit belongs to the word's current packet or to the next
   // one, never to both, because P is at least W.
+  // The expected field is taken with the care field, so it follows the care field's packet. Its
+  // own end flag would pick the next packet when that packet's expected bits start in the word
+  // that ends this packet's care field.
   always_comb begin
+    done_cur[F_SI]   = end_cur_r[F_SI];
+    done_cur[F_EX]   = end_cur_r[F_CARE];
+    done_cur[F_CARE] = end_cur_r[F_CARE];
     for (int f = 0; f < FIELDS; f++) begin
       bits_cur[f] = field_bits(i_bus_data, shift_cur_r[f]) & hit_cur_r[f];
       bits_nxt[f] = field_bits(i_bus_data, shift_nxt_r[f]) & hit_nxt_r[f];
       field_end[f] = word_on && (end_cur_r[f] || end_nxt_r[f]);
-      field_done[f] = end_cur_r[f] ? (acc_r[f] & ~hit_cur_r[f]) | bits_cur[f]
-                                   : (acc_r[f] & ~hit_nxt_r[f]) | bits_nxt[f];
+      field_done[f] = done_cur[f] ? (acc_r[f] & ~hit_cur_r[f]) | bits_cur[f]
+                                  : (acc_r[f] & ~hit_nxt_r[f]) | bits_nxt[f];
     end
   end
 

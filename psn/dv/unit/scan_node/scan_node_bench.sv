@@ -815,6 +815,37 @@ module scan_node_bench
     put_bits(bits, -1);
   endtask
 
+  // A compare load with P = W + 9 and a slice of one scan-in and seven compared channels from
+  // bit W - 14, with two idle cycles after every word. Packet k's last care bit then shares a
+  // word with the scan-in and first expected bits of packet k + 1, so pulse k + 1 comes before
+  // compare k. Every packet passes except packet fail_pkt.
+  task automatic late_care_load(input int k, input int fail_pkt);
+    bit bits[$];
+    int p = W + 9;
+    int words = (k * p + W - 1) / W;
+    int t_pkt[$];
+    push_value(bits, with_parity(load_header(63, 1'b0, k, p), 1'b1, 1'b0), 64);
+    put_bits(bits, -1);
+    for (int n = 0; n < words; n++) begin
+      logic [W-1:0] word = W'(rnd());
+      for (int b = 0; b < W; b++) begin
+        int gb = n * W + b;
+        int pk = gb / p;
+        int q = gb % p;
+        if (pk >= k) break;
+        if (q == g_off) begin
+          t_pkt.push_back(wc);
+        end else if (q > g_off && q <= g_off + g_nso) begin
+          word[b] = st_so[t_pkt[pk]+1][q-g_off-1] ^ (pk == fail_pkt && q == g_off + 1);
+        end else if (q > g_off + g_nso && q <= g_off + 2 * g_nso) begin
+          word[b] = 1'b1;
+        end
+      end
+      put_word(1'b0, word);
+      wc += 2;
+    end
+  endtask
+
   // Directed cases for the capture timing, unload holds, first fail and stopped captures
   task automatic directed_cases();
     int keep = gap_pct;
@@ -873,6 +904,23 @@ module scan_node_bench
           put_read(my_addr, 7);
           put_read(my_addr, 6);
         end
+      end
+    end
+
+    // Compare of packet k after pulse k + 1
+    if (N_CH >= 7) begin
+      g_off  = W - 14;
+      g_nsi  = 1;
+      g_nso  = 7;
+      g_resp = 1;
+      write_config(my_addr);
+      for (int i = 0; i < 3; i++) begin
+        put_write(my_addr, 3, 32'h40);
+        put_write(my_addr, 6, 32'h0);
+        late_care_load(4, i);
+        wc += 4;
+        put_read(my_addr, 6);
+        put_read(my_addr, 7);
       end
     end
 
