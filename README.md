@@ -1,6 +1,9 @@
-# Passau-LBIST
+# Passau-LBIST and the Passau scan network
 
-Release 1.0. Its layout misses hold at the fast corner on 334 output ports (see Known issues).
+This repository holds two blocks, each usable alone. Passau-LBIST (release 1.1) is described
+first. The Passau scan network, its first companion block, has its own section at the end, with
+its own results and known issues. Release 1.1 of Passau-LBIST has not been laid out: its layout
+run did not finish (see Known issues).
 
 Passau-LBIST is an at-speed logic BIST and scan-compression subsystem for one logic partition of a
 GDDR7 memory controller. It loads 256 scan chains from a 64-bit ring generator through a phase
@@ -75,7 +78,7 @@ setup, the gate-level testbenches and the mutant table.
 ## How to run
 
 The checks need Verilator 5.052, slang, Yosys with `read_slang`, Verible, ccache, z3 and Python 3
-with `venv`. `make formal` and `make equiv` need SymbiYosys and eqy, and the layout and gate-level
+with `venv`. The scan network's targets are described in its own section. `make formal` and `make equiv` need SymbiYosys and eqy, and the layout and gate-level
 targets need the OpenROAD flow (`FLOW_HOME`) and Icarus Verilog. `make venv` builds a
 project-local Python environment with the pinned packages of `dv/requirements.txt` (galois and
 kyupy among them).
@@ -91,7 +94,7 @@ kyupy among them).
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, over the unit tests and 21 top-level tests of the default build (`COV_JOBS` jobs, a line per check and test in `build/results/coverage.txt`); a top-level run is taken from `make test` when it passed on the current testbench, and run again otherwise |
 | `make formal` | the SymbiYosys proofs and bounded checks, `FORMAL_JOBS` at a time, a line per task in `build/results/formal.txt`; `make formal-planted` checks that each planted bug of `dv/formal/planted.txt` fails its task |
 | `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy; a line per row in `build/results/mutants.txt` (killed, or survived with its waiver, passes) |
-| `make ci` | every CI target: formal beside the others, which run one after the other on `TEST_JOBS` cores, then `make ci-summary` |
+| `make ci` | every CI target of both blocks: formal and the scan network's formal beside the others, which run one after the other on `TEST_JOBS` cores, then `make ci-summary` |
 | `make ci-summary` | the closing `N passed, N failed` over the results files of the CI targets; a missing results file counts as a failure |
 | `make encode` | the top-up encoding measurement alone |
 | `make tfcov` | transition-fault coverage of the demonstrator over the whole fault list, ES against LOC |
@@ -112,8 +115,9 @@ and built the Python environment) is:
 make ci TEST_JOBS=$(nproc) FORMAL_JOBS=4
 ```
 
-It runs lint, elab, test, coverage and mutants one after the other on every core, with formal
-beside them, and ends with one `N passed, N failed` line over all their results files
+It runs lint, elab, test, coverage and mutants of Passau-LBIST and then psn-lint, psn-elab,
+psn-test and psn-mutants of the scan network one after the other on every core, with formal and
+psn-formal beside them, and ends with one `N passed, N failed` line over all their results files
 (`.ci/run` caps `FORMAL_JOBS` at the number of cores). The exit status is not zero if any check
 failed that `dv/known_failures.txt` does not list. `make equiv`, `make synth`, `make pnr` and the
 gate-level targets run outside CI, because each needs the OpenROAD flow or takes long.
@@ -121,7 +125,10 @@ gate-level targets run outside CI, because each needs the OpenROAD flow or takes
 ## Measured results
 
 Every figure names the make target that measured it and the tree it was measured on. The release
-tree is the tree of this README, unless a row names an earlier commit. The targets of the
+tree is the tree of this README, unless a row names an earlier commit or release. The Passau-LBIST
+RTL has not changed since release 1.0 (release 1.1 changed its constraints, proofs, testbench
+builds and CI), so the synthesis, gate-level, encoding and coverage rows of release 1.0 still
+describe it. The targets of the
 requirements are given as written there.
 
 | figure | target | measured | make target |
@@ -138,7 +145,7 @@ requirements are given as written there.
 | per-pattern overhead | at most 12 cycles | every configuration above 12 is refused; 12 runs and matches the model in each mode | `make top-corner_overhead.1` |
 | line and branch coverage of `rtl/` | 90% | 254 of 254 line points (100%), 463 of 470 branch points (98.5%), 8 exclusions each with its reason | `make coverage` |
 | cover points of the test plan | all hit | 59 of 59 | `make coverage` |
-| test-off equivalence of the demonstrator partition, earlier release (the cells have not changed since) | proved | proved, 703 of 703 partitions, default build | `make equiv` |
+| test-off equivalence of the demonstrator partition, on commit 6c18945 of this release | proved | proved, 703 of 703 partitions, default build, in 62 minutes on one job | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved by k-induction | `make formal` |
 | pulse-count, spacing and settle rules, one pattern, every accepted window | proved | bounded, D = 1, L = 5, depth 38 (LOC, LOS) and 39 (ES), which ends the first capture event of every window | `make formal` |
 | pulse-count, spacing and settle rules, two patterns and the final unload | proved | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES); the second capture event, the final unload and the run end are reached by frames 69, 66 and 89 | `make formal` |
@@ -147,6 +154,7 @@ requirements are given as written there.
 | cells and area of the default build | | 36,209 cells and 4,985.5 um2 after synthesis | `make synth` |
 | control outputs after reset, netlist from X | all known | 201 checks of 22 control outputs, all known, on the synthesized release netlist | `make gls-reset` |
 | one top-level test on the netlist | passes | `loc_smoke.1` passed on the synthesized release netlist | `make gls-top` |
+| layout of this release's RTL and constraints, through global route (detailed routing did not finish) | no negative slack | with parasitics estimated from the global routes: setup +606.4 ps at WC and +1,791.2 ps at BC; hold +63.7 ps at WC and +29.2 ps at BC, the outputs +50.8 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the routed layout of release 1.0) | `make pnr` through global route; the slacks were read from its global-route database with OpenROAD's timer by hand |
 | routed layout of commit 2193ab1 (the RTL before the channel input register and the unit splits) | every net routed, 0 DRC, no negative slack | every net routed (0 open nets in the extracted parasitics), 0 router violations; setup +1062.6 ps at WC and +1809.0 ps at BC; hold +67.8 ps at WC and -20.2 ps at BC, on 334 output ports (total -2,057.7 ps); missed, see Known issues | `make pnr`, `make pnr-report` |
 | layout size, same run | | 35,062 cells, 5,028.7 um2 in a 16,213.4 um2 core (31.0%) | `make pnr-report` |
 | CI run | about 30 minutes | 271 passed, 0 failed in 28 minutes on 8 cores and 175 core-minutes (lint 5 s, elab 10 s, test 22 minutes, coverage 3, mutants 2, formal 16 beside them); about 90 minutes on 2 cores | `.ci/run` |
@@ -202,17 +210,16 @@ part of the product.
 
 Each line is a missed or unmeasured target, a failing test or a weakness, with its reason.
 
-* `make pnr` misses hold at the fast corner. In the second full layout attempt every net was
-  routed with no router violation and setup met at both corners, but 334 output ports are short
-  of hold at BC by up to 20.2 ps (total -2,057.7 ps). The SDC models the neighbours' clock latency
-  as 250 ps at both corners, about the block's own insertion delay at WC, while the block's tree is
-  only 136 to 150 ps at BC. A virtual clock latency that follows the corner, or a smaller latency
-  with a larger hold margin, should close it. The first attempt, at 40% utilization and with the
-  minimum input delays against an ideal clock, was stopped in detailed routing with 3,255
-  violations left.
-* The routed layout is of the RTL before the channel input register and before the clock
-  controller and register unit were split into parts. The release RTL was synthesized and timed
-  (`make synth`) and simulated as a netlist (`make gls-reset`, `make gls-top`), but not laid out.
+* Release 1.1 has no finished layout. The constraints now give every port delay against the
+  clock at a leaf flop of the block (`-reference_pin`), so the neighbours' insertion delay follows
+  the corner being timed. With them the clock tree step added one hold buffer, global routing
+  none, and the timer met setup and hold at both corners on the global routes (see Measured
+  results). The layout run was killed for lack of memory at 30% of the first detailed-routing
+  pass, while other jobs shared the machine, was resumed from global route and was stopped again
+  at 20% of that pass, because it could not finish in the time available. So `make pnr-report`,
+  and `make gls-reset` and `make gls-top` on the routed netlist, have not been run for this
+  release. The last routed layout is that of release 1.0 (commit 2193ab1, with the earlier
+  constraints), which missed hold at BC by up to 20.2 ps on 334 outputs.
 * On a 2-core machine the CI run is expected to take about 90 minutes (175 core-minutes measured
   on 8 cores), inside the two-hour limit with little margin. The ten testbench builds and the
   default build's 56 top-level tests take most of it. `make equiv` stays outside CI, because it
@@ -235,8 +242,8 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   one test each (`mode_random.1`, `corner_abort_sweep.1`, `mask_none.1`, `chan_topup_cube.1`,
   `tdr_coherent.1`), so a change of random stream in one test can lose them, as it lost the
   one-domain set 0010 once.
-* The test-off equivalence (`make equiv`, outside CI because it takes about 18 minutes) is proved
-  for the default build only, on an earlier commit. It assumes the clock-gate latches and the
+* The test-off equivalence (`make equiv`, outside CI because it takes about an hour on one job)
+  is proved for the default build only. It assumes the clock-gate latches and the
   distribution pipelines hold their functional values, which they reach after reset. eqy's `sat`
   strategy reported a planted bug as proved, so the setup uses the `sby` strategy only.
 * `pl_lbist_regs` still holds about 620 lines of logic after the checkpoint table access and the
@@ -247,9 +254,6 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
 * The builds other than 111 run a selection of the top-level tests (listed with reasons in
   `dv/tests.mk`). The TDR tests, resets under traffic and the new channel abort tests run on the
   default build only. `make test FULL=1` runs the first seed of every test on every build.
-* `make top-BUILD-NAME.SEED` runs the test on the default build when `build/tb_111/Vtb_top`
-  exists and `build/tb_BUILD/Vtb_top` does not, because GNU Make then prefers the rule of the
-  default build. Build the testbench first (`make build/tb_000/Vtb_top`).
 * A check result and CFG_LOCKED meet in one cycle only when an APPLY refused by its check is
   followed three cycles later by a new APPLY and one cycle after that by a staged write. APB
   cannot place two transfers in consecutive cycles and `top-errors_meet` does not place one of
@@ -272,3 +276,124 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
 * The demonstrator confines its X sources to chains 14 and 15 by design. This is shown in
   simulation, and `make tfcov` checks that no X source reaches an observed flop in one capture,
   but it is not proved.
+
+## Passau scan network
+
+The Passau scan network is the first companion block of Passau-LBIST and is usable alone. It
+carries compressed scan patterns and memory repair data in packets over one narrow bus that runs
+as a ring through the partitions of the memory controller, on one 400 MHz clock. A host at the
+ring's head admits frames from tester pins, a stream port, an APB frame FIFO or its own repair
+controller, and routes every returned word back to the source that sent it. Scan nodes shift,
+capture and compare the scan chains of their cores, and repair nodes shift the repair chains of
+the memories. It lives in `psn/` with its own file list (`psn/rtl/psn.f`), and shares only the
+primitive wrappers of `rtl/wrap`.
+
+```
+  tester pins --+                                          +-- APB4
+  stream -------+--> [ host: admission, gaps, credits ] <--+
+                |      |  route FIFO, returns, ENUM      |   [ repair controller ] <-- fuses
+                |      v                                  |
+                |   o_ring --> [scan node] -> [stage] -> [scan node] -> ... -> [repair node] -+
+                |                  |                          |                    |         |
+                +---- i_ring <-----|--------------------------|--------------------|---------+
+                                core chains,             core chains,         repair chain
+                            test clock cell           test clock cell
+```
+
+The documents under `psn/doc/` are the Passau scan network interface specification (every cycle
+seen at the ports and registers), the Passau scan network design note and the Passau scan network
+design review. Three tops ship: `psn_host_top`, `psn_scan_node` and `psn_repair_node`, with the
+bus stage `psn_bus_stage` and the test clock cell `psn_test_clock_cell`. The reference ring
+`psn_ring` (the host, four scan nodes with `N_CH` of 8, 8, 1 and 16, two repair nodes and a bus
+stage after each node) is the design under the ring tests and an integration example.
+
+### Features
+
+* Frames ENUM, WRITE, READ, LOAD, CAPTURE and RESET with an even-parity header, 64 bits for LOAD
+  so that P travels with it; every frame's length follows from its header, and a LOAD of K
+  packets of P bits takes exactly its header plus ceil(K·P/W) words.
+* Bus of W = 16 or 32 data bits with `vld` and `sof`; each node or stage adds exactly one cycle,
+  and a node changes only its slice, the ENUM count and the answer slot of a READ to it.
+* Scan node (`N_CH` 1 to 16): one shift pulse per packet, scan enable with settle, capture by a
+  single pulse or by request and acknowledge with the core's clock controller (timeout, quiet
+  acknowledge wait, busy error), compare with care bits and a late compare, unload mode with its
+  least P of 3W - 1, sticky fail, saturating fail count, first failing load and packet, and the
+  node errors of the specification.
+* Test clock cell: each clock gated in its own domain, then a glitch-free mux with a four-phase
+  hand-over, and an assertion that no phase of the core clock is short.
+* Host: registered tester pins, stream in and stream return with `tready`, APB4 registers with TX
+  and RX frame FIFOs, source changes at frame ends, gaps for CAPTURE and RESET, exact in-flight
+  counts per return buffer, flush after a reset, ENUM result with node count and ring latency.
+* Memory repair (build option `REPAIR_EN`): fuse reader with timeout, image checks (magic,
+  count, CRC-32, order, duplicates, range), identity check of every mapped repair node, paced
+  addressed loads with update, readback with recirculation into a 256-word buffer in the fuse
+  format, soft repair from the buffer, error codes and interrupts. The repair map is a constant
+  table generated by `psn/scripts/gen_repair_map.py` from `psn/maps/reference_ring.map`.
+
+The RTL is about 6,800 lines of SystemVerilog in 21 files under `psn/rtl/`, of which the repair
+map package (49 lines) is generated. The testbenches, the reference models, the proofs and the
+mutant table are under `psn/dv/`, and the synthesis setup under `psn/syn/`.
+
+### How to run
+
+| command | what it does |
+| --- | --- |
+| `make psn-lint` | Verilator `-Wall` and slang on the reference ring in its four builds (W = 16 or 32, `REPAIR_EN` on or off), on each top alone (the scan node at `N_CH` 1, 8 and 16) and the Verible format check |
+| `make psn-elab` | Yosys reads the reference ring in each build, and once with 57 extra nodes, and fails on any unintended latch, loop, undriven or multiply driven net |
+| `make psn-test` | the unit tests (`psn/dv/unit`), the ring tests of `psn/dv/tb/tests.mk` and the repair tests of `psn/dv/rtb/tests.mk` on every build, with a closing count |
+| `make psn-unit-NAME` | one unit test |
+| `make psn-top-BUILD-NAME.SEED` | one ring test, BUILD being `w16r1`, `w16r0`, `w32r1` or `w32r0` |
+| `make psn-rtop-BUILD-NAME.SEED` | one repair test |
+| `make psn-formal` | the SymbiYosys tasks of `psn/dv/formal/tasks.list` |
+| `make psn-mutants` | the 30 one-line faults of `psn/dv/mutants/mutants.tsv`, each on a copy, against its unit test |
+| `make psn-synth` | flow synthesis and slow-corner timing of `psn_host_top` and `psn_scan_node` at 400 MHz |
+
+The ring testbench is class-based SystemVerilog with a frame-level reference model that predicts
+every returned word, every pulse and every scan-enable change to the cycle, core models with X
+sources hidden by care bits, drivers for the pins, the stream and APB, and a pattern builder. The
+repair testbench has memory models with repair latches, a fuse array model with random latency,
+and its own model of the repair controller, which predicts every word it sends and the repair
+time to the cycle. Both were written from the interface specification alone.
+
+### Measured results
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| lint of the four ring builds and the tops alone | clean | 12 of 12 jobs clean | `make psn-lint` |
+| latches, loops, undriven and multiply driven nets | none unintended | none in the four builds and the 63-node ring; the test clock cell keeps exactly its two gate latches | `make psn-elab` |
+| formal tasks | all pass | 9 of 9: slice transparency, ENUM rule and one pulse per packet (at `N_CH` 8 and 16) and the settle rule proved by k-induction at W = 16, no RX FIFO or stream return overflow proved with `MAX_RING_LATENCY` = 12, three reach tasks and two cover tasks | `make psn-formal` |
+| worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +290.6 ps, 8,070 cells, 1,001.0 um2 | `make psn-synth` |
+| worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,178.4 ps, 139,803 cells, 17,968.8 um2, of which the repair controller is 105,109 cells | `make psn-synth` |
+| mutants | every one killed, at most 2 waived | 21 of 30 killed, 2 waived as equivalent (M002, M019, the second proved by `scripts/mutant_equiv.sh`), 7 survived (see Known issues) | `make psn-mutants` |
+
+### Known issues
+
+* Seven of the 30 mutants survive their unit tests: M003 (a FIFO bypass flag's reset value),
+  M006 and M007 (reset values of the repair node's recirculation update flag and the repair
+  sequencer's word register), M018 (the pin data output in reset), M023 (the host's lost-return
+  flush condition), M028 (a wider RX data slice, equivalent by reading but not proved) and M030
+  (the readback staging RAM's idle read address). Each needs a new unit test or a proof, and they
+  are listed in `dv/known_failures.txt`. The ring and repair tests may kill some of them, but the
+  mutant run uses the unit tests only, to keep its cost down.
+* The scan network has not been laid out. `make psn-synth` was run once with the block complete
+  and shows positive setup slack before placement for both tops.
+* The repair controller synthesizes to about 105,000 cells, mostly its 256-word buffer and the
+  126-entry readback staging store in flops, which the flow accepts only with
+  `SYNTH_MEMORY_MAX_BITS` raised. A RAM macro with a simulation model would shrink it.
+* A node reset alone during its chain's repair load leaves that chain unloaded while the run
+  reports success, because the controller does not read the nodes' status after the loads
+  (design review, P5).
+* The node's `MUX_SETTLE` must cover the test clock cell's switch for the slowest functional clock
+  of its core. The default of 12 cycles covers 100 MHz. The cell's unit test shows the switch time
+  in RTL simulation only.
+* The formal proofs cover W = 16 only, the settle rule at `N_CH` 8 only, and the host with a ring
+  that returns every word. A run of the host proof at `MAX_RING_LATENCY` = 96 did not finish in
+  five minutes, so it is proved at 12 (the reasons it carries over are in `psn/dv/formal/README.rst`).
+* A reset of the host alone, with the nodes running, is tested in the host's unit test, not in the
+  ring, whose host and nodes share `i_rst_n`.
+* The ring tests do not exercise the repair controller, and the repair tests tie the scan nodes'
+  cores off. The start of a soft repair and the end of a readback are checked within a bound,
+  not to the cycle. A command refused while a run is active is tested in the controller's unit
+  test only, and a command in the same cycle as the automatic start is not tested.
+* The repair controller's unit test covers W = 32 only by changing a constant by hand, and it has
+  no reset in mid-run; the repair tests cover a reset during a repair load.
