@@ -31,7 +31,7 @@ Units and files
      - Repair chain shift, update and capture pulses, recirculation
    * - Bus stage, test clock cell
      - ``psn_bus_stage``, ``psn_test_clock_cell``
-     - One bus register; glitch-free clock mux and gate
+     - One bus register; a clock gate per clock and a glitch-free mux
    * - Host
      - ``psn_host_top`` and its parts, ``psn_fifo``
      - Admission, frame decode, gaps, flow control, route FIFO, flush, ENUM result, APB file
