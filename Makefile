@@ -54,10 +54,15 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique -
 	--build-jobs $(JOBS) -O2
 
 # C++ optimisation of the fast model code. A unit test runs for seconds, so its build is left
-# unoptimised. The top-level testbench runs a few hundred tests, and -O1 compiles faster than
-# Verilator's default -Os while its runs are no slower.
+# unoptimised. A top-level run spends most of its time in the oracle, and with -Og its simulation
+# is as fast as with -O1 while tb_top compiles in about half the CPU time. -O0 would compile faster
+# again, but its runs simulate about five times slower.
 UNIT_OPT ?= -O0
-TB_OPT ?= -O1
+TB_OPT ?= -Og
+
+# GCC's time on a function grows faster than its length, and tb_top has functions of over ten
+# thousand lines (the assertion sampling of the scan cells), so Verilator splits them.
+TB_FLAGS := --output-split-cfuncs 1000
 
 # Verilator merges its C++ into one file per build job. A unit build keeps the files apart, so
 # that a mutant recompiles only the file its change lands in and takes the rest from the compiler

@@ -118,7 +118,7 @@ TB_BINARIES := $(foreach build,$(TB_BUILDS),$(BUILD)/tb_$(build)/Vtb_top)
 # that make coverage can take its runs from make test instead of building and running them again.
 $(TB_BINARIES): $(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
 	@mkdir -p $(@D)
-	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TB_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
 	  $(if $(filter 111,$*),$(COV_TB_FLAGS)) \
 	  --top-module tb_top -f dv/tb/files.f $(call build_params,$*) -Mdir $(@D) -o Vtb_top \
 	  > $(@D)/build.log 2>&1 \
