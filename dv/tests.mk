@@ -119,8 +119,8 @@ TB_BINARIES := $(foreach build,$(TB_BUILDS),$(BUILD)/tb_$(build)/Vtb_top)
 $(TB_BINARIES): $(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
 	@mkdir -p $(@D)
 	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TB_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
-	  $(if $(filter 111,$*),$(COV_TB_FLAGS)) \
-	  --top-module tb_top -f dv/tb/files.f $(call build_params,$*) -Mdir $(@D) -o Vtb_top \
+	  --top-module tb_top -f dv/tb/files.f $(if $(filter 111,$*),$(COV_TB_FLAGS)) \
+	  $(call build_params,$*) -Mdir $(@D) -o Vtb_top \
 	  > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "tb_top build $* FAILED (build)"; exit 1; }
 
