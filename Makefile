@@ -55,7 +55,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique -
 
 # C++ optimisation of the fast model code. A unit test runs for seconds, so its build is left
 # unoptimised. A top-level run spends most of its time in the oracle, and with -Og its simulation
-# is as fast as with -O1 while tb_top compiles in about half the CPU time. -O0 would compile faster
+# is as fast as with -O1 while tb_top compiles in about 40% less CPU time. -O0 would compile faster
 # again, but its runs simulate about five times slower.
 UNIT_OPT ?= -O0
 TB_OPT ?= -Og
