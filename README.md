@@ -166,8 +166,9 @@ build: `tdr_resets.1`, `tdr_resets.2`, `chan_masks.1`, `chan_masks.2`, `tdr_cohe
 `errors.1`, `corner_abort_sweep.1`, `corner_abort_sweep.2`, `tdr_overrun.1`, `chan_topup_cube.1`
 and `mode_random.1`. They were chosen from a coverage run of the whole default-build list, and
 with the unit tests they reach every line and branch point that the whole list reaches.
-Verilator counts one line point per statement block. The cover points are bound into the
-instrumented testbench only, which runs about 10% slower than the plain one.
+Verilator counts one line point per statement block. The default build's testbench carries the
+coverage instrumentation and the cover points, and `make coverage` takes its top-level runs from
+`make test`. The instrumentation slows that build's simulation by about 2.4 times.
 
 Per unit, from `make synth` of the release RTL at the slow corner before placement:
 
@@ -220,10 +221,14 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   and `make gls-reset` and `make gls-top` on the routed netlist, have not been run for this
   release. The last routed layout is that of release 1.0 (commit 2193ab1, with the earlier
   constraints), which missed hold at BC by up to 20.2 ps on 334 outputs.
-* On a 2-core machine the CI run is expected to take about 90 minutes (175 core-minutes measured
-  on 8 cores), inside the two-hour limit with little margin. The ten testbench builds and the
-  default build's 56 top-level tests take most of it. `make equiv` stays outside CI, because it
-  takes about 18 minutes on its own.
+* The CPU time of Passau-LBIST's part of the CI run was planned at 120 core-minutes or less, so
+  that a 2-core machine finishes in about an hour. Measured target by target, lint, elab, test,
+  coverage and mutants take 142 core-minutes without formal (202 before this release's changes:
+  coverage runs shared with the test runs, a quicker C++ build of the testbench, and a cache of the
+  oracle's simulator set-up). The top-level runs take most of it, and the oracle call most of each
+  run; one oracle process per test instead of one per call is the next saving. The ten builds
+  cannot share one compile, because the build options and pipeline depths are structural
+  parameters of the RTL.
 * A run that uses the channels must be started through APB, because a START through the test data
   register is served in one of two cycles that the tester cannot see before the first seed beat.
   The block does not refuse such a START (interface specification, Channels).
