@@ -139,7 +139,9 @@ psn-rtop-$(1)-%: $(PSN_BUILD)/rtb_$(1)/Vpsn_rtb_top
 endef
 $(foreach build,$(PSN_BUILDS),$(eval $(call psn_rtop_rules,$(build))))
 
-# Test lists: PSN_TOP_TESTS_<build> and PSN_RTOP_TESTS_<build>, as name.seed
+# Test lists: PSN_TOP_TESTS_<build> and PSN_RTOP_TESTS_<build>, as name.seed. A test list file
+# that builds a testbench variant of its own adds its binary to PSN_EXTRA_TB_BINARIES, so that
+# the variant is built once before its tests run side by side.
 -include $(PSN_DIR)/dv/tb/tests.mk
 -include $(PSN_DIR)/dv/rtb/tests.mk
 
@@ -152,7 +154,8 @@ psn-test:
 	@mkdir -p $(RESULTS_DIR); rm -f $(RESULTS_DIR)/psn-test.txt; touch $(RESULTS_DIR)/psn-test.txt
 	@$(MAKE) $(PARALLEL) -k $(foreach build,$(PSN_BUILDS),\
 	  $(if $(PSN_TOP_TESTS_$(build)),$(PSN_BUILD)/tb_$(build)/Vpsn_tb_top) \
-	  $(if $(PSN_RTOP_TESTS_$(build)),$(PSN_BUILD)/rtb_$(build)/Vpsn_rtb_top)) || true
+	  $(if $(PSN_RTOP_TESTS_$(build)),$(PSN_BUILD)/rtb_$(build)/Vpsn_rtb_top)) \
+	  $(PSN_EXTRA_TB_BINARIES) || true
 	@$(MAKE) $(PARALLEL) -k $(addprefix record-,$(PSN_TEST_CHECKS)) || true
 	$(call summarize,$(RESULTS_DIR)/psn-test.txt,$(PSN_TEST_CHECKS),psn-test)
 

@@ -15,6 +15,7 @@ PSN_RTOP_TESTS_w32r0 := norepair.2 unpaced.4
 # get their own testbench build. Its map package is generated into the build folder and
 # replaces the reference ring's package in the file list.
 PSN_RTB_WIDE := $(PSN_BUILD)/rtb_w16r1_wide
+PSN_EXTRA_TB_BINARIES += $(PSN_RTB_WIDE)/Vpsn_rtb_top
 
 $(PSN_RTB_WIDE)/Vpsn_rtb_top: $(PSN_RTB_SOURCES) $(PSN_DIR)/dv/rtb/wide_ring.map \
   $(PSN_DIR)/scripts/gen_repair_map.py
