@@ -366,7 +366,7 @@ time to the cycle. Both were written from the interface specification alone.
 | --- | --- | --- | --- |
 | lint of the four ring builds and the tops alone | clean | 12 of 12 jobs clean | `make psn-lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none in the four builds and the 63-node ring; the test clock cell keeps exactly its two gate latches | `make psn-elab` |
-| formal tasks | all pass | 9 of 9: slice transparency, ENUM rule and one pulse per packet (at `N_CH` 8 and 16) and the settle rule proved by k-induction at W = 16, no RX FIFO or stream return overflow proved with `MAX_RING_LATENCY` = 12, three reach tasks and two cover tasks | `make psn-formal` |
+| formal tasks | all pass | 8 of 9: slice transparency, ENUM rule and one pulse per packet (at `N_CH` 8 and 16) and the settle rule proved by k-induction at W = 16, three reach tasks and two cover tasks; the host's no-overflow proof (`MAX_RING_LATENCY` = 12) fails its induction step on the current host (see Known issues) | `make psn-formal` |
 | worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +290.6 ps, 8,070 cells, 1,001.0 um2 | `make psn-synth` |
 | worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,178.4 ps, 139,803 cells, 17,968.8 um2, of which the repair controller is 105,109 cells | `make psn-synth` |
 | mutants | every one killed, at most 2 waived | 21 of 30 killed, 2 waived as equivalent (M002, M019, the second proved by `scripts/mutant_equiv.sh`), 7 survived (see Known issues) | `make psn-mutants` |
@@ -391,6 +391,13 @@ time to the cycle. Both were written from the interface specification alone.
 * The node's `MUX_SETTLE` must cover the test clock cell's switch for the slowest functional clock
   of its core. The default of 12 cycles covers 100 MHz. The cell's unit test shows the switch time
   in RTL simulation only.
+* The host's no-overflow proof (`psn-formal`, task `host:credit_prove`) fails its induction step
+  since the host's flush boundary changed (a word taken in the cycle of the `CTRL.FLUSH` access is
+  still admitted, and flushing starts a cycle later), and it is listed in `dv/known_failures.txt`.
+  The lemma that fails, `l_route_in_ring`, still holds in every cycle of `psn-unit-formal`, which
+  runs the same harness in simulation, and the ring and host tests see no overflow, so we expect
+  the lemmas to need strengthening for the new boundary rather than an RTL fix. The proof passed
+  on the host before that change.
 * The formal proofs cover W = 16 only, the settle rule at `N_CH` 8 only, and the host with a ring
   that returns every word. A run of the host proof at `MAX_RING_LATENCY` = 96 did not finish in
   five minutes, so it is proved at 12 (the reasons it carries over are in `psn/dv/formal/README.rst`).
