@@ -380,6 +380,10 @@ time to the cycle. Both were written from the interface specification alone.
   (the readback staging RAM's idle read address). Each needs a new unit test or a proof, and they
   are listed in `dv/known_failures.txt`. The ring and repair tests may kill some of them, but the
   mutant run uses the unit tests only, to keep its cost down.
+* The repair tests `node_missing`, `node_not_repair` and `rb_overflow` run on a testbench variant
+  with a second repair map, built into its own folder. In the CI run its C++ build failed on an
+  invalid precompiled header, although it builds and the three tests pass when it is built alone,
+  so they are listed in `dv/known_failures.txt` until the build is understood.
 * The scan network has not been laid out. `make psn-synth` was run once with the block complete
   and shows positive setup slack before placement for both tops.
 * The repair controller synthesizes to about 105,000 cells, mostly its 256-word buffer and the
