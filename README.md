@@ -157,7 +157,7 @@ requirements are given as written there.
 | layout of this release's RTL and constraints, through global route (detailed routing did not finish) | no negative slack | with parasitics estimated from the global routes: setup +606.4 ps at WC and +1,791.2 ps at BC; hold +63.7 ps at WC and +29.2 ps at BC, the outputs +50.8 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the routed layout of release 1.0) | `make pnr` through global route; the slacks were read from its global-route database with OpenROAD's timer by hand |
 | routed layout of commit 2193ab1 (the RTL before the channel input register and the unit splits) | every net routed, 0 DRC, no negative slack | every net routed (0 open nets in the extracted parasitics), 0 router violations; setup +1062.6 ps at WC and +1809.0 ps at BC; hold +67.8 ps at WC and -20.2 ps at BC, on 334 output ports (total -2,057.7 ps); missed, see Known issues | `make pnr`, `make pnr-report` |
 | layout size, same run | | 35,062 cells, 5,028.7 um2 in a 16,213.4 um2 core (31.0%) | `make pnr-report` |
-| CI run | about 30 minutes | 271 passed, 0 failed in 28 minutes on 8 cores and 175 core-minutes (lint 5 s, elab 10 s, test 22 minutes, coverage 3, mutants 2, formal 16 beside them); about 90 minutes on 2 cores | `.ci/run` |
+| CI run of both blocks, commit 1ab7da7 | about 30 minutes | 36.6 minutes on 8 cores and 203 core-minutes (user and system time of the whole run, Python environment included); Passau-LBIST's targets ended after 8 s (lint), 17 s (elab), 24 min (test), 27 min (coverage) and 31.5 min (mutants), the scan network's after a further 3 s, 42 s, 59 s and 2.8 min, formal and psn-formal beside them in 20.6 and 1.4 min; 476 passed and 11 failed, of which 7 were the listed mutant survivors and 4 are now listed too (see the scan network's known issues); the compiler cache was warm from earlier builds on the machine, so the scan network's testbench builds were short | `.ci/run` |
 
 The coverage figures come from the eleven unit tests and these top-level tests of the default
 build: `tdr_resets.1`, `tdr_resets.2`, `chan_masks.1`, `chan_masks.2`, `tdr_coherent.1`,
