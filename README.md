@@ -1,9 +1,9 @@
 # Passau-LBIST and the Passau scan network
 
-This repository holds two blocks, each usable alone. Passau-LBIST (release 1.1) is described
-first. The Passau scan network, its first companion block, has its own section at the end, with
-its own results and known issues. Release 1.1 of Passau-LBIST has not been laid out: its layout
-run did not finish (see Known issues).
+This repository holds two blocks, each usable alone. Passau-LBIST is described first. It is at
+release 1.0 with new port constraints and a cheaper CI; release 1.1 still needs a finished layout
+and the pulse rules proved (see Known issues). The Passau scan network, its first companion
+block, has its own section at the end, with its own results and known issues.
 
 Passau-LBIST is an at-speed logic BIST and scan-compression subsystem for one logic partition of a
 GDDR7 memory controller. It loads 256 scan chains from a 64-bit ring generator through a phase
