@@ -126,8 +126,8 @@ gate-level targets run outside CI, because each needs the OpenROAD flow or takes
 
 Every figure names the make target that measured it and the tree it was measured on. The release
 tree is the tree of this README, unless a row names an earlier commit or release. The Passau-LBIST
-RTL has not changed since release 1.0 (release 1.1 changed its constraints, proofs, testbench
-builds and CI), so the synthesis, gate-level, encoding and coverage rows of release 1.0 still
+RTL has not changed since release 1.0 (the work since changed its constraints, testbench builds
+and CI), so the synthesis, gate-level, encoding and coverage rows of release 1.0 still
 describe it. The targets of the
 requirements are given as written there.
 
@@ -145,7 +145,7 @@ requirements are given as written there.
 | per-pattern overhead | at most 12 cycles | every configuration above 12 is refused; 12 runs and matches the model in each mode | `make top-corner_overhead.1` |
 | line and branch coverage of `rtl/` | 90% | 254 of 254 line points (100%), 463 of 470 branch points (98.5%), 8 exclusions each with its reason | `make coverage` |
 | cover points of the test plan | all hit | 59 of 59 | `make coverage` |
-| test-off equivalence of the demonstrator partition, on commit 6c18945 of this release | proved | proved, 703 of 703 partitions, default build, in 62 minutes on one job | `make equiv` |
+| test-off equivalence of the demonstrator partition, on commit 6c18945 of this tree | proved | proved, 703 of 703 partitions, default build, in 62 minutes on one job | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved by k-induction | `make formal` |
 | pulse-count, spacing and settle rules, one pattern, every accepted window | proved | bounded, D = 1, L = 5, depth 38 (LOC, LOS) and 39 (ES), which ends the first capture event of every window | `make formal` |
 | pulse-count, spacing and settle rules, two patterns and the final unload | proved | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES); the second capture event, the final unload and the run end are reached by frames 69, 66 and 89 | `make formal` |
@@ -154,7 +154,7 @@ requirements are given as written there.
 | cells and area of the default build | | 36,209 cells and 4,985.5 um2 after synthesis | `make synth` |
 | control outputs after reset, netlist from X | all known | 201 checks of 22 control outputs, all known, on the synthesized release netlist | `make gls-reset` |
 | one top-level test on the netlist | passes | `loc_smoke.1` passed on the synthesized release netlist | `make gls-top` |
-| layout of this release's RTL and constraints, through global route (detailed routing did not finish) | no negative slack | with parasitics estimated from the global routes: setup +606.4 ps at WC and +1,791.2 ps at BC; hold +63.7 ps at WC and +29.2 ps at BC, the outputs +50.8 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the routed layout of release 1.0) | `make pnr` through global route; the slacks were read from its global-route database with OpenROAD's timer by hand |
+| layout of this tree's RTL and constraints, through global route (detailed routing did not finish) | no negative slack | with parasitics estimated from the global routes: setup +606.4 ps at WC and +1,791.2 ps at BC; hold +63.7 ps at WC and +29.2 ps at BC, the outputs +50.8 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the routed layout of release 1.0) | `make pnr` through global route; the slacks were read from its global-route database with OpenROAD's timer by hand |
 | routed layout of commit 2193ab1 (the RTL before the channel input register and the unit splits) | every net routed, 0 DRC, no negative slack | every net routed (0 open nets in the extracted parasitics), 0 router violations; setup +1062.6 ps at WC and +1809.0 ps at BC; hold +67.8 ps at WC and -20.2 ps at BC, on 334 output ports (total -2,057.7 ps); missed, see Known issues | `make pnr`, `make pnr-report` |
 | layout size, same run | | 35,062 cells, 5,028.7 um2 in a 16,213.4 um2 core (31.0%) | `make pnr-report` |
 | CI run of both blocks, commit 1ab7da7 | about 30 minutes | 36.6 minutes on 8 cores and 203 core-minutes (user and system time of the whole run, Python environment included); Passau-LBIST's targets ended after 8 s (lint), 17 s (elab), 24 min (test), 27 min (coverage) and 31.5 min (mutants), the scan network's after a further 3 s, 42 s, 59 s and 2.8 min, formal and psn-formal beside them in 20.6 and 1.4 min; 476 passed and 11 failed, of which 7 were the listed mutant survivors and 4 are now listed too (see the scan network's known issues); the compiler cache was warm from earlier builds on the machine, so the scan network's testbench builds were short | `.ci/run` |
@@ -211,7 +211,7 @@ part of the product.
 
 Each line is a missed or unmeasured target, a failing test or a weakness, with its reason.
 
-* Release 1.1 has no finished layout. The constraints now give every port delay against the
+* This tree has no finished layout. The constraints now give every port delay against the
   clock at a leaf flop of the block (`-reference_pin`), so the neighbours' insertion delay follows
   the corner being timed. With them the clock tree step added one hold buffer, global routing
   none, and the timer met setup and hold at both corners on the global routes (see Measured
@@ -223,7 +223,7 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   constraints), which missed hold at BC by up to 20.2 ps on 334 outputs.
 * The CPU time of Passau-LBIST's part of the CI run was planned at 120 core-minutes or less, so
   that a 2-core machine finishes in about an hour. Measured target by target, lint, elab, test,
-  coverage and mutants take 142 core-minutes without formal (202 before this release's changes:
+  coverage and mutants take 142 core-minutes without formal (202 before this tree's changes:
   coverage runs shared with the test runs, a quicker C++ build of the testbench, and a cache of the
   oracle's simulator set-up). The top-level runs take most of it, and the oracle call most of each
   run; one oracle process per test instead of one per call is the next saving. The ten builds
