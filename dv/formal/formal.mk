@@ -8,7 +8,7 @@ FORMAL_RESULTS := $(BUILD)/results/formal.txt
 # must reach every cover point and _reach must find its trace within its depth. The
 # clock-controller runs take longest, so they start first.
 FORMAL_TASKS := \
-	clkctl:es_bmc clkctl:loc_bmc clkctl:los_bmc \
+	clkctl:es_prove clkctl:los_prove clkctl:loc_prove \
 	clkctl:es_pair_bmc clkctl:loc_pair_bmc clkctl:los_pair_bmc \
 	clkctl:es_pair_reach clkctl:loc_pair_reach clkctl:los_pair_reach \
 	cells:latch_prove cells:plain_prove cells:latch_cover cells:plain_cover \
