@@ -1,8 +1,8 @@
 # Passau-LBIST and the Passau scan network
 
 This repository holds two blocks, each usable alone. Passau-LBIST is described first. It is at
-release 1.0 with new port constraints and a cheaper CI; release 1.1 still needs a finished layout
-and the pulse rules proved (see Known issues). The Passau scan network, its first companion
+release 1.0 with new port constraints, a cheaper CI and its pulse rules proved; release 1.1 still
+needs a finished layout (see Known issues). The Passau scan network, its first companion
 block, has its own section at the end, with its own results and known issues.
 
 Passau-LBIST is an at-speed logic BIST and scan-compression subsystem for one logic partition of a
@@ -147,8 +147,8 @@ requirements are given as written there.
 | cover points of the test plan | all hit | 59 of 59 | `make coverage` |
 | test-off equivalence of the demonstrator partition, on commit 6c18945 of this tree | proved | proved, 703 of 703 partitions, default build, in 62 minutes on one job | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved by k-induction | `make formal` |
-| pulse-count, spacing and settle rules, one pattern, every accepted window | proved | bounded, D = 1, L = 5, depth 38 (LOC, LOS) and 39 (ES), which ends the first capture event of every window | `make formal` |
-| pulse-count, spacing and settle rules, two patterns and the final unload | proved | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES); the second capture event, the final unload and the run end are reached by frames 69, 66 and 89 | `make formal` |
+| pulse-count, spacing and settle rules, every accepted window, D = 1 to 8, L = 5 to 256, any pattern count | proved | proved by k-induction at depth 3 in LOC, LOS and ES, with about 45 invariants on the engines' state, each proved itself | `make formal` |
+| pulse-count, spacing and settle rules, two patterns and the final unload, second check | | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES) | `make formal` |
 | formal tasks | all pass | 17 passed, 0 failed | `make formal` |
 | worst setup slack at 320 MHz, ASAP7 slow corner, before placement | no negative slack | +1085.4 ps (ideal clocks), 0 constraint problems | `make synth` |
 | cells and area of the default build | | 36,209 cells and 4,985.5 um2 after synthesis | `make synth` |
@@ -204,7 +204,7 @@ part of the product.
 | always-open hold latch, wrong chain wiring, one-flop synchronizer, shift that takes D | `make unit-cells` | the assertion of each cell or wrapper |
 | scan cell capturing the inverted D | `make unit-cells`, `make top-loc_smoke.1` | the testbench's capture check of every cell, bound into each scan register (`pl_tb_scan_capture`) |
 | the pattern source's D = 2 bypass of the channel input register removed, or the seed taken from the wrong register | `make unit-prpg` | the unit test's stimulus checks against its independent generator model |
-| compactor columns made equal, masking dropped, hold latch left open, capture one cycle late | `make formal-planted` | each fails its proof or bounded check |
+| compactor columns made equal, masking dropped, hold latch left open, capture one cycle late, a gate epoch that never toggles (seen only in a second pattern) | `make formal-planted` | each fails its proof or bounded check |
 | one extracted net of a finished layout (the flow's example design) cut open in a copy of its parasitics | `make pnr-report` | the open-net count of the sign-off script |
 
 ## Known issues
@@ -232,11 +232,12 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
 * A run that uses the channels must be started through APB, because a START through the test data
   register is served in one of two cycles that the tester cannot see before the first seed beat.
   The block does not refuse such a START (interface specification, Channels).
-* The pulse-count, spacing and settle rules of the clock controller are bounded, not proved. Every
-  accepted window is checked for one pattern at D = 1 and L = 5, and two patterns only for one
-  preset window per mode at D = 1 and 2. abc pdr did not close the capture-event properties in
-  about seven minutes. Larger dividers, longer chains and top-up over two patterns run only in
-  simulation (`unit-formal`). No planted bug targets the two-pattern tasks.
+* The pulse-count, spacing and settle rules of the clock controller are proved for pipelines of
+  two stages with the hold latch built, a configuration constant for the run and one reset before
+  it. Builds without the hold latch, the pipeline builds 111_p14 and 111_p41, an APPLY at a
+  pattern boundary and a reset or test-mode exit during a run are checked in simulation only. The
+  invariants name the engines' internal registers, so renaming or re-timing them breaks the proof
+  even where the RTL stays correct.
 * Seven branch points of the clock controller are missed in `make coverage`. Four are `if`
   branches that end in a `return`, which Verilator 5.052 does not count even when taken. The other
   three are a first pulse exactly LEAD + 4 cycles into the run, which no coverage run reaches. The
