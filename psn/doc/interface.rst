@@ -837,17 +837,21 @@ Checks and error codes
    * - 12
      - Reserved
    * - 13
-     - A return that the controller waits for (an ENUM, an identity READ or the run's last frame)
+     - A return that the controller waits for (an ENUM, an identity READ, a ``CTRL`` READ or the
+       run's last frame)
        has not come by cycle *a* + 2 ``MAX_RING_LATENCY``, where *a* is the cycle in which the
        frame's last word was admitted (a word was lost in the ring); the run shows failed from
        *a* + 2 ``MAX_RING_LATENCY`` + 2
+   * - 14
+     - A repair node lost its run: the READ of its ``CTRL`` after its chain's LOAD returned a
+       value other than 3 (the node was reset during its chain's step)
 
 A command written while a run is active is refused: the run goes on, ``REPAIR_ERR`` is raised
 and ``REPAIR_STATUS`` bit 2 is set until the next run starts. Of several command bits in one
 write, and of a command and the automatic start in one cycle, the automatic start comes first,
 then bits 0, 1 and 2. The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
-record in order (range, duplicate, order), then the node checks. On any failure no chain is
-loaded, so the repair latches keep their reset value.
+record in order (range, duplicate, order), then the node checks. On any failure of these
+checks no chain is loaded, so the repair latches keep their reset value.
 
 Repair from the fuses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -881,7 +885,11 @@ another:
    slot to return. A slot of 0 fails the run with code 8, and any value other than 0x50530002
    with code 9. The node checks add no cycle.
 3. For each mapped chain: a WRITE of ``CTRL`` = 3 to its node, a LOAD addressed to the node with
-   *K* = 1, *P* = the chain's length and ``UPDATE``, and a WRITE of ``CTRL`` = 0.
+   *K* = 1, *P* = the chain's length and ``UPDATE``, a READ of the node's ``CTRL`` sent with a
+   slot of 0, for whose return it waits, and a WRITE of ``CTRL`` = 0. A node reset sets ``CTRL``
+   to 0 and clears the node's address, so a slot other than 3 shows that the node was reset after
+   the first WRITE, and the chain may be part-loaded or without its update: the run fails with
+   code 14 and sends nothing more. The chains before it stay loaded.
 
 The ring changes to the controller in some cycle *g* (see Admission), and the ENUM's first word is
 admitted in the first cycle after *g* in which no gap runs. The words of a frame are admitted one per cycle, and the next frame's first
@@ -893,7 +901,8 @@ admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD is adm
 *H* + 1 + (*N* + 1) ``W``, where *N* is its number of payload words, so that the node's last
 shifts and its update pulse come while it is still in test mode. The image of a chain sets each memory with a record
 to the record's value and every other memory to 0. The run ends when the last word of its last frame is on ``i_ring`` in cycle *d*, so every update
-has come by then. ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
+has come by then; for a node check that fails (codes 8, 9 and 14), the run's last frame is the
+READ that shows it. ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
 ``IRQ_STATUS.REPAIR_DONE`` (and ``o_irq``, if enabled) from *d* + 3. A failed run shows the same
 one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
 and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails, the host takes no word in the cycle in which the
@@ -904,14 +913,15 @@ Readback and soft repair
 
 Readback (``REPAIR_CMD`` bit 1) takes the ring, sends ENUM and the identity READs with their
 checks as above, then for each chain a WRITE of ``CTRL`` = 3, a WRITE of ``RCMD`` = 1 (capture),
-a recirculating LOAD of the chain (without ``UPDATE``) paced as above, and a WRITE of
-``CTRL`` = 0. It compresses the
+a recirculating LOAD of the chain (without ``UPDATE``) paced as above, the READ of ``CTRL``
+with its check (code 14) as above, and a WRITE of ``CTRL`` = 0. It compresses the
 returned chain images into records of the nonzero registers, in chain and memory order, and
 writes the buffer: magic, count, records and CRC, one word per cycle from *d* + 2, where *d* is
 the cycle in which the run's last word is on ``i_ring``. ``REPAIR_STATUS`` shows done from
 *d* + 5 + *C* + 2 *N*, where *C* is the number of mapped chains, and ``RB_COUNT`` and ``RB_CRC``
 follow. Only a readback changes ``RB_COUNT`` and ``RB_CRC``. More than
-126 records fail the run with code 10, and the buffer is then left as it was.
+126 records fail the run with code 10, and the buffer is then left as it was, as it is after any
+other failure.
 
 Soft repair (``REPAIR_CMD`` bit 2) runs the image checks on the buffer as it is and, if they pass,
 loads the chains from it as in a repair from the fuses. Without an image written into the buffer since reset (by a fuse read or a readback), it fails
@@ -938,7 +948,9 @@ a part's bus output is idle and its core outputs take their functional values.
   the first cycle of its reset. The first APB access after a reset can come in the first cycle
   after reset ends.
 * A reset during a repair load leaves that chain part-loaded without an update, so the repair
-  latches keep the value of the last completed update (their reset value after a chip reset).
+  latches keep the value of the last completed update (their reset value after a chip reset). A
+  reset of the chain's node alone during its step fails the run with code 14 (see Loading the
+  chains).
 
 Reference ring
 --------------

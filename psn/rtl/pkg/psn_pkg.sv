@@ -206,7 +206,8 @@ package psn_pkg;
     RERR_RB_OVERFLOW  = 8'd10,
     RERR_NOT_BUILT    = 8'd11,
     RERR_BUSY         = 8'd12,
-    RERR_RETURN_LOST  = 8'd13
+    RERR_RETURN_LOST  = 8'd13,
+    RERR_NODE_RESET   = 8'd14
   } repair_error_e;
 
   localparam int unsigned RSTAT_REFUSED_BIT = 2;
