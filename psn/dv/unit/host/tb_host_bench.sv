@@ -610,13 +610,20 @@ module tb_host_bench #(
     check(0, "stream returns did not finish");
   endtask
 
+  // Every output but o_ring is 0 from the first cycle of a reset
+  function automatic bit outputs_idle();
+    return !o_tp_vld && !o_tp_sof && o_tp_data == '0 && !st_tready && !sr_tvalid &&
+        sr_tdata == '0 && !sr_tuser && !pready && prdata == '0 && !pslverr && !fuse_req &&
+        fuse_addr == '0 && !repair_fail && !irq;
+  endfunction
+
   task automatic host_reset(int unsigned cycles);
     @(posedge clk);
     #1 rst_n = 1'b0;
     // The ring output is a register, so the word taken in the last cycle before the reset is
     // still on o_ring in its first cycle
     @(negedge clk);
-    check(!pready && !st_tready && !sr_tvalid && !o_tp_vld, "port active in the first reset cycle");
+    check(outputs_idle(), "host output not 0 in the first reset cycle");
     @(posedge clk);
     #1;
     discard_from(cycle);
@@ -639,8 +646,7 @@ module tb_host_bench #(
     pin_queue = {};
     repeat (cycles - 1) begin
       @(negedge clk);
-      check(!pready && !st_tready && !ring_out_vld && !sr_tvalid && !o_tp_vld,
-            "port active in reset");
+      check(outputs_idle() && !ring_out_vld, "host output not 0 in reset");
       @(posedge clk);
       #1;
     end
