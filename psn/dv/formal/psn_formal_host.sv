@@ -179,7 +179,8 @@ module psn_formal_host
     end
   end
 
-  // Flush state: a word still in the ring comes back before the quiet count can end the flush
+  // Flush state. Nothing is admitted while flushing, and a word still in the ring has seen no more
+  // quiet cycles than its position on the line, so it comes back before the count ends the flush.
   logic       flushing;
   logic [7:0] idle;
   logic       line_after_idle;
@@ -192,7 +193,7 @@ module psn_formal_host
     line_after_idle = 1'b1;
     line_tagged = 1'b1;
     for (int i = 0; i < LINE; i++) begin
-      if (i < 32'(i_latency) && line_vld_r[i] && 32'(idle) > i + 1) line_after_idle = 1'b0;
+      if (i < 32'(i_latency) && line_vld_r[i] && 32'(idle) > i) line_after_idle = 1'b0;
       if (line_tag_r[i] && !line_vld_r[i]) line_tagged = 1'b0;
       if (i + 1 < 32'(i_latency) && line_vld_r[i] && !line_tag_r[i]) line_tagged = 1'b0;
     end
@@ -231,7 +232,8 @@ module psn_formal_host
       l_route_in_ring : assert (32'(route_level) <= LINE + 1 &&
           (flushing || route_level == ROUTE_LEVEL_W'(in_ring)));
       if (flushing) begin
-        l_flush_ring : assert (line_after_idle && (!ring_vld || idle == '0));
+        l_flush_ring : assert (line_after_idle && !ring_vld);
+        l_flush_empty : assert (route_level == '0 && line_tag_r == '0);
       end else begin
         l_ring_tags : assert (line_tagged && (!return_vld || line_tag_r[i_latency-1'b1] ||
             route_level == '0));
