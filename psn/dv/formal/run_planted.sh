@@ -7,6 +7,19 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 work=$1
 missed=0
 
+# A failed induction shows a bug only where the same task proves on the unchanged tree, so each
+# such task is run once without the bug
+declare -A reference
+proves_unchanged() {
+  local key=$1.$2
+  if [ -z "${reference[$key]:-}" ]; then
+    "$root/dv/formal/run_formal.sh" "$root/psn/dv/formal/$1.sby" "$2" "$work/unchanged/$key" \
+      > /dev/null
+    reference[$key]=$?
+  fi
+  [ "${reference[$key]}" -eq 0 ]
+}
+
 while IFS='|' read -r name sby task file expression; do
   name=$(echo "$name" | xargs)
   case $name in '' | '#'*) continue ;; esac
@@ -44,8 +57,13 @@ while IFS='|' read -r name sby task file expression; do
     echo "planted $name: caught by $task (counterexample)"
     echo "$result" | sed -n '2,4s/^/  /p'
   elif [[ $task == *_prove ]] && grep -q "Temporal induction failed" "$copy/run/$task/logfile.txt" 2>/dev/null; then
-    echo "planted $name: caught by $task (induction fails)"
-    echo "$result" | sed -n '2,4s/^/  /p'
+    if proves_unchanged "$sby" "$task"; then
+      echo "planted $name: caught by $task (induction fails)"
+      echo "$result" | sed -n '2,4s/^/  /p'
+    else
+      echo "planted $name: NOT CAUGHT by $task (its induction fails without the bug as well)"
+      missed=1
+    fi
   else
     echo "planted $name: NOT CAUGHT by $task"
     echo "$result" | sed 's/^/  /'
