@@ -2,16 +2,16 @@
 module formal_host_bench
   import psn_pkg::*;
 #(
+    parameter int unsigned W = 16,
     // Ring latency of the run, 0 for a random one below the harness's MAX_RING_LATENCY
     parameter int unsigned LATENCY = 12,
-    parameter int unsigned CYCLES  = 120_000
+    parameter int unsigned CYCLES = 120_000
 ) (
     input  logic clk,
     output bit   done,
     output int   unexercised
 );
 
-  localparam int unsigned W = 16;
   localparam int unsigned MAX_RING_LATENCY = 12;
   localparam int unsigned NUM_COUNTS = 8;
 
@@ -347,7 +347,7 @@ module formal_host_bench
   always @(posedge done) begin
     unexercised = 0;
     for (int i = 0; i < NUM_COUNTS; i++) begin
-      $display("host latency %0d  %-42s %0d", latency, names[i], counts[i]);
+      $display("host W=%0d latency %0d  %-42s %0d", W, latency, names[i], counts[i]);
       if (counts[i] == 0) unexercised++;
     end
   end

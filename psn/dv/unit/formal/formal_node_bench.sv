@@ -2,6 +2,7 @@
 module formal_node_bench
   import psn_pkg::*;
 #(
+    parameter int unsigned W = 16,
     parameter int unsigned N_CH = 8,
     parameter int unsigned CHECKS = 1,
     parameter int unsigned EPISODES = 120
@@ -11,7 +12,6 @@ module formal_node_bench
     output int   unexercised
 );
 
-  localparam int unsigned W = 16;
   localparam int unsigned NUM_COUNTS = 13;
   localparam int NO_ADDR = -1;
 
@@ -329,7 +329,7 @@ module formal_node_bench
   always @(posedge done) begin
     unexercised = 0;
     for (int i = 0; i < NUM_COUNTS; i++) begin
-      $display("node N_CH=%0d CHECKS=%0d  %-36s %0d", N_CH, CHECKS, names[i], counts[i]);
+      $display("node W=%0d N_CH=%0d CHECKS=%0d  %-36s %0d", W, N_CH, CHECKS, names[i], counts[i]);
       if (counts[i] == 0) unexercised++;
     end
   end

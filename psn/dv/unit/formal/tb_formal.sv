@@ -1,7 +1,7 @@
 // Runs the scan network's proof harnesses in simulation, so that their SVA twins see traffic
 module tb_formal;
 
-  localparam int NUM_BENCHES = 5;
+  localparam int NUM_BENCHES = 10;
 
   logic clk = 1'b0;
 
@@ -10,50 +10,60 @@ module tb_formal;
   bit done[NUM_BENCHES];
   int unexercised[NUM_BENCHES];
 
-  // Scan nodes as in the proof tasks
-  formal_node_bench #(
-      .N_CH  (8),
-      .CHECKS(1)
-  ) u_bus8 (
-      .clk        (clk),
-      .done       (done[0]),
-      .unexercised(unexercised[0])
-  );
+  // Scan nodes and hosts as in the proof tasks, at both bus widths
+  for (genvar width = 0; width < 2; width++) begin : g_width
+    localparam int unsigned W = width == 0 ? 16 : 32;
+    localparam int FIRST = 5 * width;
 
-  formal_node_bench #(
-      .N_CH  (16),
-      .CHECKS(1)
-  ) u_bus16 (
-      .clk        (clk),
-      .done       (done[1]),
-      .unexercised(unexercised[1])
-  );
+    formal_node_bench #(
+        .W     (W),
+        .N_CH  (8),
+        .CHECKS(1)
+    ) u_bus8 (
+        .clk        (clk),
+        .done       (done[FIRST]),
+        .unexercised(unexercised[FIRST])
+    );
 
-  formal_node_bench #(
-      .N_CH  (8),
-      .CHECKS(2)
-  ) u_settle8 (
-      .clk        (clk),
-      .done       (done[2]),
-      .unexercised(unexercised[2])
-  );
+    formal_node_bench #(
+        .W     (W),
+        .N_CH  (16),
+        .CHECKS(1)
+    ) u_bus16 (
+        .clk        (clk),
+        .done       (done[FIRST+1]),
+        .unexercised(unexercised[FIRST+1])
+    );
 
-  // Hosts at the longest ring and at a random shorter one
-  formal_host_bench #(
-      .LATENCY(12)
-  ) u_host_long (
-      .clk        (clk),
-      .done       (done[3]),
-      .unexercised(unexercised[3])
-  );
+    formal_node_bench #(
+        .W     (W),
+        .N_CH  (8),
+        .CHECKS(2)
+    ) u_settle8 (
+        .clk        (clk),
+        .done       (done[FIRST+2]),
+        .unexercised(unexercised[FIRST+2])
+    );
 
-  formal_host_bench #(
-      .LATENCY(0)
-  ) u_host_short (
-      .clk        (clk),
-      .done       (done[4]),
-      .unexercised(unexercised[4])
-  );
+    // Hosts at the longest ring and at a random shorter one
+    formal_host_bench #(
+        .W      (W),
+        .LATENCY(12)
+    ) u_host_long (
+        .clk        (clk),
+        .done       (done[FIRST+3]),
+        .unexercised(unexercised[FIRST+3])
+    );
+
+    formal_host_bench #(
+        .W      (W),
+        .LATENCY(0)
+    ) u_host_short (
+        .clk        (clk),
+        .done       (done[FIRST+4]),
+        .unexercised(unexercised[FIRST+4])
+    );
+  end
 
   initial begin
     int missing;
