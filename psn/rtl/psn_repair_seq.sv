@@ -1,8 +1,9 @@
 // Ring sequencer of the repair controller. It owns the ring for one run: ENUM, the identity READ
 // of every mapped node with the node checks, then per chain the configuration WRITEs around one
-// addressed LOAD, paced one payload word every W cycles. The offered word is a register that
-// moves on whenever the host takes it, and we count every word in flight, so the frame we wait
-// for is the one whose last word brings that count to zero.
+// addressed LOAD, paced one payload word every W cycles, and a READ of the node's CTRL that shows
+// whether the node kept its test mode through the load. The offered word is a register that moves
+// on whenever the host takes it, and we count every word in flight, so the frame we wait for is
+// the one whose last word brings that count to zero.
 module psn_repair_seq
   import psn_pkg::*;
   import psn_repair_map_pkg::*;
@@ -66,6 +67,7 @@ module psn_repair_seq
     OP_CTRL_ON,
     OP_RCMD,
     OP_LOAD,
+    OP_CTRL_READ,
     OP_CTRL_OFF
   } seq_op_e;
 
@@ -101,10 +103,12 @@ module psn_repair_seq
   logic          [     ADDR_W-1:0] node_count_r;
   logic                            wait_enum_r;
   logic                            wait_last_r;
+  logic                            wait_ctrl_r;
   logic          [     ADDR_W-1:0] check_node_r;
   repair_error_e                   node_err_r;
   repair_error_e                   node_err;
   repair_error_e                   first_node_err;
+  logic                            node_reset;
 
   logic          [    TIMER_W-1:0] timer_r;
   logic                            waiting;
@@ -158,6 +162,7 @@ module psn_repair_seq
       OP_CTRL_ON: frame = {CTRL_ON, short_header(FRAME_WRITE, node, NREG_CTRL)};
       OP_RCMD: frame = {RCMD_CAPTURE, short_header(FRAME_WRITE, node, NREG_RCMD)};
       OP_LOAD: frame = load_header(node, readback_r, MAP_CHAIN_BITS[chain_r]);
+      OP_CTRL_READ: frame = {WORD_BITS'(0), short_header(FRAME_READ, node, NREG_CTRL)};
       default: frame = {WORD_BITS'(0), short_header(FRAME_WRITE, node, NREG_CTRL)};
     endcase
   end
@@ -186,6 +191,10 @@ module psn_repair_seq
     end
     first_node_err = (node_err_r != RERR_NONE) ? node_err_r : node_err;
   end
+
+  // A node reset clears CTRL and the node's address, so the READ after the load comes back
+  // without the 3 we wrote
+  assign node_reset = wait_ctrl_r && (slot != CTRL_ON);
 
   // Producer. While we wait or pace, op_r and chain_r already name the frame that comes next, so
   // its first word can go out in the cycle the wait or the pace ends.
@@ -234,9 +243,13 @@ module psn_repair_seq
             OP_RCMD: op_nxt = OP_LOAD;
             OP_LOAD: begin
               phase_nxt = SEQ_PACE;
-              op_nxt = OP_CTRL_OFF;
+              op_nxt = OP_CTRL_READ;
               pace_nxt = PACE_W'(W);
               payload_nxt = '0;
+            end
+            OP_CTRL_READ: begin
+              phase_nxt = SEQ_WAIT;
+              op_nxt = OP_CTRL_OFF;
             end
             default: begin
               if (last_chain) begin
@@ -251,7 +264,11 @@ module psn_repair_seq
       end
 
       SEQ_WAIT: begin
-        if (wait_done && wait_last_r && (first_node_err != RERR_NONE)) begin
+        if (wait_done && node_reset) begin
+          phase_nxt = SEQ_IDLE;
+          finish = 1'b1;
+          finish_err = RERR_NODE_RESET;
+        end else if (wait_done && wait_last_r && (first_node_err != RERR_NONE)) begin
           phase_nxt = SEQ_IDLE;
           finish = 1'b1;
           finish_err = first_node_err;
@@ -307,6 +324,7 @@ module psn_repair_seq
       node_err_r <= RERR_NONE;
       wait_enum_r <= 1'b0;
       wait_last_r <= 1'b0;
+      wait_ctrl_r <= 1'b0;
       check_node_r <= '0;
     end else begin
       flight_r <= flight_nxt;
@@ -355,13 +373,14 @@ module psn_repair_seq
         if (phase_r == SEQ_SEND && last_word) begin
           wait_enum_r  <= (op_r == OP_ENUM);
           wait_last_r  <= (op_r == OP_READ) && last_chain;
+          wait_ctrl_r  <= (op_r == OP_CTRL_READ);
           check_node_r <= node;
         end
 
         if (wait_done && wait_enum_r) begin
           node_count_r <= ret_pair[2*W-WORD_BITS+:ADDR_W];
         end
-        if (wait_done && !wait_enum_r) begin
+        if (wait_done && !wait_enum_r && !wait_ctrl_r) begin
           node_err_r <= first_node_err;
         end
       end
