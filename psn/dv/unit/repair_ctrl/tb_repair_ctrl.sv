@@ -1,10 +1,11 @@
 // Unit testbench of the repair controller, with host, ring, repair chain and fuse models
 `timescale 1ns / 1ps
-module tb_repair_ctrl;
+module tb_repair_ctrl #(
+    parameter int W = 16
+);
   import psn_pkg::*;
   import psn_repair_map_pkg::*;
 
-  localparam int W = 16;
   localparam int NODES = 6;
   localparam int LATENCY = 2 * NODES;
   localparam int HDR_WORDS = HDR_BITS / W;
@@ -53,7 +54,6 @@ module tb_repair_ctrl;
   always @(posedge clk) cyc <= cyc + 1;
 
   bit checking;
-  bit expected_readback;
   int run_end;
 
   task automatic check(bit ok, string what);
@@ -310,9 +310,26 @@ module tb_repair_ctrl;
     return (kind[k] == NODE_REPAIR) ? 32'h5053_0002 : 32'h5053_0801;
   endfunction
 
+  // Node reset in its chain's step, during the LOAD's payload word reset_word or, with
+  // reset_word of -1, as the CTRL READ reaches it. CTRL and the address go back to 0, and a load
+  // that is cut off has no update.
+  int reset_chain = -1;
+  int reset_word;
+
+  function automatic void node_reset(int k);
+    node_ctrl[k] = '0;
+    node_addr_vld[k] = 1'b0;
+    if (load_node == k) load_node = -1;
+    reset_chain = -1;
+  endfunction
+
   task automatic on_header(int admitted);
     int k;
     check(((f_type == 4) ? ^f_hdr : ^f_hdr[31:0]) == 1'b0, "header parity");
+    if (f_type == 3 && f_hdr[17:10] == 8'd2 && reset_chain >= 0 && reset_word < 0) begin
+      k = find_node(int'(f_hdr[9:4]));
+      if (k >= 0 && chain_of[k] == reset_chain) node_reset(k);
+    end
     if (f_type == 4) begin
       loads_sent++;
       k = find_node(int'(f_hdr[9:4]));
@@ -358,7 +375,13 @@ module tb_repair_ctrl;
       3: begin
         k = find_node(int'(f_hdr[9:4]));
         if (k >= 0) begin
-          if (p == 0) read_value = (f_hdr[17:10] == 8'd0) ? id_of(k) : 32'h0;
+          if (p == 0) begin
+            unique case (f_hdr[17:10])
+              8'd0: read_value = id_of(k);
+              8'd2: read_value = node_ctrl[k];
+              default: read_value = 32'h0;
+            endcase
+          end
           word = read_value[p*W+:W];
         end
       end
@@ -379,6 +402,10 @@ module tb_repair_ctrl;
         end
       end
       4: begin
+        if (reset_chain >= 0 && load_node >= 0 && chain_of[load_node] == reset_chain &&
+            p == reset_word) begin
+          node_reset(load_node);
+        end
         if (load_node >= 0) begin
           t = node_time(admitted, load_node);
           c = chain_of[load_node];
@@ -416,6 +443,8 @@ module tb_repair_ctrl;
   // Expected words of a run and the rules of their cycles
   expect_t expected[$];
   int exp_idx;
+  int mark_payload[MAX_CHAINS];
+  int mark_ctrl_read[MAX_CHAINS];
   int last_admit;
   int load_hdr_admit;
   int run_last_admit;
@@ -433,7 +462,7 @@ module tb_repair_ctrl;
     end
   endtask
 
-  task automatic build_expected(bit readback, record_t recs[$]);
+  task automatic build_expected(bit readback, record_t recs[$], int last_chain = -1);
     expect_t e;
     logic [CELLS-1:0] image;
     int payload_words;
@@ -454,6 +483,7 @@ module tb_repair_ctrl;
       push_frame(header64(int'(MAP_NODE[c]), readback, chain_bits(c)), LOAD_HDR_WORDS, RULE_NEXT, 0,
                  1'b1);
       image = readback ? '0 : cells_of(recs, c);
+      mark_payload[c] = expected.size();
       for (int n = 0; n < payload_words; n++) begin
         for (int i = 0; i < W; i++) begin
           e.data[i] = (n * W + i < chain_bits(c)) ? image[chain_bits(c)-1-(n*W+i)] : 1'b0;
@@ -464,8 +494,12 @@ module tb_repair_ctrl;
         e.load_hdr_end = 1'b0;
         expected.push_back(e);
       end
-      push_frame({32'd0, header32(2, int'(MAP_NODE[c]), 2)}, 2 * HDR_WORDS, RULE_AFTER_LOAD,
+      mark_ctrl_read[c] = expected.size();
+      push_frame({32'd0, header32(3, int'(MAP_NODE[c]), 2)}, 2 * HDR_WORDS, RULE_AFTER_LOAD,
                  payload_words, 1'b0);
+      if (c == last_chain) break;
+      push_frame({32'd0, header32(2, int'(MAP_NODE[c]), 2)}, 2 * HDR_WORDS, RULE_AFTER_WAIT, 0,
+                 1'b0);
     end
   endtask
 
@@ -532,7 +566,13 @@ module tb_repair_ctrl;
       if (words_admitted == drop_at_word) void'(returns.pop_back());
       words_admitted++;
     end
-    if (returns.size() != 0 && returns[0].at == cyc + 1) begin
+    // The host drops the returns of frames sent before its reset
+    if (!rst_n) begin
+      returns = {};
+      ret_vld <= 1'b0;
+      ret_sof <= 1'b0;
+      ret_data <= '0;
+    end else if (returns.size() != 0 && returns[0].at == cyc + 1) begin
       ret_vld  <= 1'b1;
       ret_sof  <= returns[0].sof;
       ret_data <= returns[0].data;
@@ -554,9 +594,11 @@ module tb_repair_ctrl;
   bit fuse_busy;
   int ack_low_at;
   int req_rise;
+  logic fuse_rst_n;
 
+  // The fuse array has a reset of its own, so a controller reset can find it mid-handshake
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!fuse_rst_n) begin
       fuse_ack  <= 1'b0;
       fuse_data <= '0;
       fuse_busy <= 1'b0;
@@ -633,14 +675,17 @@ module tb_repair_ctrl;
     return 1'b1;
   endfunction
 
-  function automatic bit latches_are(record_t recs[$]);
-    for (int c = 0; c < int'(MAP_CHAINS); c++) begin
-      for (int m = 0; m < memories(c); m++) begin
-        logic [31:0] want = '0;
-        foreach (recs[i]) if (recs[i].chain == c && recs[i].memory == m) want = recs[i].value;
-        if (reg_of(latches[c], c, m) != want) return 1'b0;
-      end
+  function automatic bit chain_latches_are(record_t recs[$], int c);
+    for (int m = 0; m < memories(c); m++) begin
+      logic [31:0] want = '0;
+      foreach (recs[i]) if (recs[i].chain == c && recs[i].memory == m) want = recs[i].value;
+      if (reg_of(latches[c], c, m) != want) return 1'b0;
     end
+    return 1'b1;
+  endfunction
+
+  function automatic bit latches_are(record_t recs[$]);
+    for (int c = 0; c < int'(MAP_CHAINS); c++) if (!chain_latches_are(recs, c)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -670,8 +715,10 @@ module tb_repair_ctrl;
     check(latches_kept(saved), {what, ": latches kept"});
   endtask
 
-  // Fuse repair that must pass, with every word and cycle checked
-  task automatic fuse_repair(record_t recs[$]);
+  // Fuse repair that must pass, with every word and cycle checked. The run ends when the last
+  // word is back on the ring input in cycle d, and shows done from d + 2. After a controller
+  // reset the command comes in the first cycle after the reset ends.
+  task automatic fuse_repair(record_t recs[$], bit after_reset = 1'b0);
     logic [31:0] image[$];
     logic [31:0] readout[$];
     int end_cycle;
@@ -679,12 +726,21 @@ module tb_repair_ctrl;
     load_fuses(image);
     build_expected(1'b0, recs);
     checking = 1'b1;
-    pulse(cmd_fuse);
+    if (after_reset) begin
+      rst_n = 1'b1;
+      cmd_fuse = 1'b1;
+      @(negedge clk);
+      cmd_fuse = 1'b0;
+    end else begin
+      pulse(cmd_fuse);
+    end
     wait_run(end_cycle);
     checking = 1'b0;
     check(exp_idx == expected.size(), $sformatf(
           "fuse repair sent %0d of %0d words", exp_idx, expected.size()));
-    check(state == REPAIR_DONE && error == RERR_NONE, "fuse repair done");
+    check(end_cycle == run_last_admit + LATENCY + 2, $sformatf(
+          "fuse repair done in %0d, expected %0d", end_cycle, run_last_admit + LATENCY + 2));
+    check(state == REPAIR_DONE && error == RERR_NONE && done_pulse, "fuse repair done");
     check(records == 16'(recs.size()), "records applied");
     check(!repair_fail, "o_repair_fail clear after a good repair");
     check(latches_are(recs), "latches hold the fuse records");
@@ -692,17 +748,93 @@ module tb_repair_ctrl;
     check(same_words(readout, image), "buffer holds the fuse image");
   endtask
 
-  // The run ends in the cycle after the last word is back on the ring input, and the state
-  // reads done from the next cycle
-  always @(posedge clk) begin
-    if (rst_n && checking && exp_idx == expected.size() && expected.size() != 0 &&
-        !expected_readback) begin
-      if (cyc == run_last_admit + LATENCY + 1) check(state == REPAIR_RUNNING, "running to the end");
-      if (cyc == run_last_admit + LATENCY + 2) begin
-        check(state == REPAIR_DONE && done_pulse, "done after the last return");
+  // No word goes out once a run has failed
+  task automatic expect_silence(string what);
+    checking = 1'b1;
+    check(!ring_request && !word_vld, {what, ": ring released"});
+    repeat (4 * LATENCY) @(negedge clk);
+    checking = 1'b0;
+  endtask
+
+  // Run in which the node of one chain is reset during the chain's step. The CTRL READ that shows
+  // it is the run's last frame, the run fails with code 14 from d + 2, and the chains before it
+  // stay loaded. A readback leaves the buffer, RB_COUNT, RB_CRC and RECORDS_APPLIED as they were.
+  task automatic node_reset_run(record_t recs[$], int chain, int word, bit readback, string what);
+    logic [31:0] image[$];
+    logic [31:0] kept[$];
+    logic [31:0] readout[$];
+    logic [31:0] kept_count;
+    logic [31:0] kept_crc;
+    logic [15:0] kept_records;
+    logic [CELLS-1:0] saved[MAX_CHAINS];
+    int end_cycle;
+    saved = latches;
+    kept_count = rb_count;
+    kept_crc = rb_crc;
+    kept_records = records;
+    if (readback) begin
+      read_buffer(BUFFER_WORDS, kept);
+    end else begin
+      image_of(recs, image);
+      load_fuses(image);
+    end
+    build_expected(readback, recs, chain);
+    reset_chain = chain;
+    reset_word = word;
+    checking = 1'b1;
+    if (readback) pulse(cmd_readback);
+    else pulse(cmd_fuse);
+    wait_run(end_cycle);
+    check(reset_chain < 0, {what, ": the node was reset"});
+    check(exp_idx == expected.size(), $sformatf(
+          "%s: sent %0d of %0d words up to the CTRL READ", what, exp_idx, expected.size()));
+    check(state == REPAIR_FAILED && error == RERR_NODE_RESET, $sformatf(
+          "%s: state %0d code %0d, expected code 14", what, state, error));
+    check(end_cycle == run_last_admit + LATENCY + 2, $sformatf(
+          "%s: fails in %0d, expected %0d", what, end_cycle, run_last_admit + LATENCY + 2));
+    check(repair_fail && error_pulse && !done_pulse, {what, ": o_repair_fail and the error pulse"});
+    expect_silence(what);
+    reset_chain = -1;
+    for (int c = 0; c < int'(MAP_CHAINS); c++) begin
+      if (readback || c > chain || (c == chain && word >= 0)) begin
+        check(latches[c] === saved[c], $sformatf("%s: chain %0d latches kept", what, c));
+      end else begin
+        check(chain_latches_are(recs, c), $sformatf("%s: chain %0d loaded", what, c));
       end
     end
-  end
+    if (readback) begin
+      read_buffer(BUFFER_WORDS, readout);
+      check(same_words(readout, kept), {what, ": buffer kept"});
+      check(rb_count == kept_count && rb_crc == kept_crc && records == kept_records,
+            {what, ": RB_COUNT, RB_CRC and RECORDS_APPLIED kept"});
+    end else begin
+      check(records == 16'd0, {what, ": no records applied"});
+    end
+  endtask
+
+  // Fuse repair whose words are checked until the caller stops it
+  task automatic start_fuse_repair(record_t recs[$], int last_chain = -1);
+    logic [31:0] image[$];
+    image_of(recs, image);
+    load_fuses(image);
+    build_expected(1'b0, recs, last_chain);
+    checking = 1'b1;
+    pulse(cmd_fuse);
+  endtask
+
+  // Controller reset for the given cycles, with every output at its reset value from the first
+  // cycle of the reset. The caller ends the reset.
+  task automatic controller_reset(int cycles, string what);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(state == REPAIR_IDLE && error == RERR_NONE && !repair_fail && !refused,
+          {what, ": status at reset values"});
+    check(!ring_request && !word_vld && !fuse_req && !done_pulse && !error_pulse,
+          {what, ": outputs idle in reset"});
+    repeat (cycles - 1) @(negedge clk);
+    checking = 1'b0;
+  endtask
 
   initial begin
     record_t recs[$];
@@ -711,10 +843,12 @@ module tb_repair_ctrl;
     logic [31:0] image[$];
     logic [31:0] readout[$];
     logic [31:0] kept[$];
+    logic [CELLS-1:0] saved[MAX_CHAINS];
     int end_cycle;
     int rise;
 
     rst_n = 1'b0;
+    fuse_rst_n = 1'b0;
     cmd_fuse = 1'b0;
     cmd_readback = 1'b0;
     cmd_soft = 1'b0;
@@ -726,7 +860,6 @@ module tb_repair_ctrl;
     ret_sof = 1'b0;
     ret_data = '0;
     checking = 1'b0;
-    expected_readback = 1'b0;
     fuse_max_addr = 0;
     loads_sent = 0;
     for (int k = 0; k < NODES; k++) begin
@@ -747,6 +880,7 @@ module tb_repair_ctrl;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    fuse_rst_n = 1'b1;
     repeat (2) @(negedge clk);
     check(state == REPAIR_IDLE && !repair_fail && !ring_request && !fuse_req, "idle after reset");
 
@@ -946,14 +1080,15 @@ module tb_repair_ctrl;
     end
     image_of(captured, image);
     build_expected(1'b1, captured);
-    expected_readback = 1'b1;
     checking = 1'b1;
     pulse(cmd_readback);
     wait_run(end_cycle);
     checking = 1'b0;
-    expected_readback = 1'b0;
     check(exp_idx == expected.size(), "readback sent every word");
     check(state == REPAIR_DONE, "readback done");
+    check(end_cycle == run_last_admit + LATENCY + 5 + int'(MAP_CHAINS) + 2 * captured.size(),
+          $sformatf("readback done in %0d, expected %0d", end_cycle,
+                    run_last_admit + LATENCY + 5 + int'(MAP_CHAINS) + 2 * captured.size()));
     check(rb_count == 32'(captured.size()) && rb_crc == image[image.size()-1], $sformatf(
           "RB_COUNT %0d and RB_CRC %h, expected %0d and %h",
           rb_count,
@@ -996,8 +1131,86 @@ module tb_repair_ctrl;
     pulse(cmd_soft);
     wait_run(end_cycle);
     check(state == REPAIR_DONE && latches_are(recs) && !repair_fail, "soft repair of a good image");
+
+    // Node reset in its chain's step: chain 0 in its load, the last chain as its CTRL READ
+    // arrives, after the update, and chain 1 in a readback
+    random_records(40, recs);
+    node_reset_run(recs, 0, 1, 1'b0, "node of chain 0 reset in its load");
+    fuse_repair(recs);
+    random_records(40, recs);
+    node_reset_run(recs, int'(MAP_CHAINS) - 1, -1, 1'b0, "node of the last chain reset");
+    fuse_repair(recs);
+    node_reset_run(captured, 1, 0, 1'b1, "node of chain 1 reset in a readback");
+
+    // The CTRL READ's return lost in the ring
+    random_records(40, recs);
+    build_expected(1'b0, recs, 0);
+    drop_at_word = words_admitted + mark_ctrl_read[0] + 2 * HDR_WORDS - 1;
+    start_fuse_repair(recs, 0);
+    wait_run(end_cycle);
+    check(state == REPAIR_FAILED && error == RERR_RETURN_LOST, "CTRL READ return lost");
+    check(exp_idx == expected.size(), "words up to the lost CTRL READ");
+    check(end_cycle == last_admitted + 2 * MAX_RING_LATENCY + 2, $sformatf(
+          "lost CTRL READ fails in %0d, expected %0d", end_cycle,
+          last_admitted + 2 * MAX_RING_LATENCY + 2));
+    expect_silence("lost CTRL READ");
+    drop_at_word = -1;
+
+    // Controller reset in each phase of a run, then a clean repair that starts in the first cycle
+    // after the reset
+    start_fuse_repair(recs);
+    checking = 1'b0;
+    wait (fuse_req && fuse_addr == 8'd3);
+    check(repair_fail, "failure still shown while the next run reads the fuses");
+    controller_reset($urandom_range(1, 3), "reset in the fuse read");
+    random_records(40, recs);
+    fuse_repair(recs, 1'b1);
+
+    pulse(cmd_soft);
+    repeat (4) @(negedge clk);
+    check(state == REPAIR_RUNNING && !ring_request, "image checks of a soft repair running");
+    controller_reset($urandom_range(1, 3), "reset in the image checks");
+    random_records(40, recs);
+    fuse_repair(recs, 1'b1);
+
+    start_fuse_repair(recs);
+    wait (exp_idx == 2 * HDR_WORDS);
+    repeat ($urandom_range(1, LATENCY)) @(negedge clk);
+    controller_reset($urandom_range(1, 3), "reset in the ENUM wait");
+    random_records(40, recs);
+    fuse_repair(recs, 1'b1);
+
+    start_fuse_repair(recs);
+    wait (exp_idx == 4 * HDR_WORDS + 1);
+    controller_reset($urandom_range(1, 3), "reset in the identity READs");
+    random_records(40, recs);
+    fuse_repair(recs, 1'b1);
+
+    saved = latches;
+    bad = recs;
+    random_records(40, recs);
+    start_fuse_repair(recs);
+    wait (exp_idx == mark_payload[1] + 1);
+    repeat ($urandom_range(1, W - 2)) @(negedge clk);
+    controller_reset($urandom_range(1, 3), "reset in a paced LOAD");
+    check(chain_latches_are(recs, 0), "chain before the reset loaded");
+    for (int c = 1; c < int'(MAP_CHAINS); c++) begin
+      check(latches[c] === saved[c], $sformatf("chain %0d cut off by the reset keeps its latches",
+                                               c));
+    end
+    fuse_repair(bad, 1'b1);
+
+    random_records(40, recs);
+    start_fuse_repair(recs);
+    wait (exp_idx == mark_ctrl_read[int'(MAP_CHAINS)-1] + 2 * HDR_WORDS);
+    repeat ($urandom_range(1, LATENCY)) @(negedge clk);
+    controller_reset($urandom_range(1, 3), "reset in the CTRL READ wait");
+    check(latches_are(recs), "every chain loaded before the reset");
+    random_records(40, recs);
+    fuse_repair(recs, 1'b1);
+
     repeat (5) @(negedge clk);
-    $display("checks %0d, errors %0d", checks, errors);
+    $display("W = %0d, checks %0d, errors %0d", W, checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
