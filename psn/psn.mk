@@ -72,15 +72,27 @@ psn-elab-%:
 # Unit tests: psn/dv/unit/<name>/tb_<name>.sv with its file list
 PSN_UNIT_TESTS := $(notdir $(wildcard $(PSN_DIR)/dv/unit/*))
 
+# $(call psn_unit_run,name,build folder,parameters)
+define psn_unit_run
+@mkdir -p $(2)
++@$(VERILATOR) $(UNIT_FLAGS) --top-module tb_$(1) -f $(PSN_DIR)/dv/unit/$(1)/files.f $(3) \
+  -Mdir $(2) -o Vtb_$(1) > $(2)/build.log 2>&1 \
+  || { tail -40 $(2)/build.log; echo "psn unit $(1) $(3) FAILED (build)"; exit 1; }
+@cd $(2) && ./Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) \
+  > run.log 2>&1; rc=$$?; tail -5 run.log; \
+  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "psn unit $(1) $(3) passed"; \
+  else echo "psn unit $(1) $(3) FAILED (exit $$rc)"; exit 1; fi
+endef
+
 psn-unit-%:
-	@mkdir -p $(PSN_BUILD)/unit/$*
-	+@$(VERILATOR) $(UNIT_FLAGS) --top-module tb_$* -f $(PSN_DIR)/dv/unit/$*/files.f \
-	  -Mdir $(PSN_BUILD)/unit/$* -o Vtb_$* > $(PSN_BUILD)/unit/$*/build.log 2>&1 \
-	  || { tail -40 $(PSN_BUILD)/unit/$*/build.log; echo "psn unit $* FAILED (build)"; exit 1; }
-	@cd $(PSN_BUILD)/unit/$* && ./Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) \
-	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
-	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "psn unit $* passed"; \
-	  else echo "psn unit $* FAILED (exit $$rc)"; exit 1; fi
+	$(call psn_unit_run,$*,$(PSN_BUILD)/unit/$*)
+
+# The repair controller's test runs at both bus widths, each built in a folder of its own
+psn-unit-repair_ctrl: psn-unit-repair_ctrl-w16 psn-unit-repair_ctrl-w32
+	@echo "psn unit repair_ctrl passed at W = 16 and W = 32"
+
+psn-unit-repair_ctrl-w%:
+	$(call psn_unit_run,repair_ctrl,$(PSN_BUILD)/unit/repair_ctrl_w$*,-GW=$*)
 
 # Ring testbench of one build, in $(PSN_BUILD)/tb_<build>; the test lists are in
 # psn/dv/tb/tests.mk
