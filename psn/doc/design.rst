@@ -103,6 +103,28 @@ A step that waits sees its awaited word on ``i_ret`` one cycle after it was on `
 the next word one cycle later, and the host admits it in the cycle after that, which gives the
 three cycles of the specification.
 
+The sequencer (``psn_repair_seq``) sends a run as a fixed list of steps: ENUM, the identity READ
+of each mapped node, and then per chain the WRITE of ``CTRL`` = 3, in a readback the WRITE of
+``RCMD``, the paced LOAD, a READ of the node's ``CTRL`` and the WRITE of ``CTRL`` = 0. It counts
+the words in flight, and a step that waits ends with the return that brings the count to zero.
+The last 32 bits of that return are the slot of the READ just sent, so the identity checks and the
+``CTRL`` check look at the same place.
+
+We read ``CTRL`` back after every LOAD because a node reset alone is otherwise invisible to the
+controller. The node comes back with ``CTRL`` = 0 and no address, the rest of the LOAD and its
+update pass it by, and yet every word returns. A slot other than 3 ends the run with code 14 in the
+cycle in which the return is seen, so that READ is the run's last frame, nothing more goes out,
+and the chains before it keep their update. A node reset long enough to drop a word gives code 13
+instead, because the count in flight never reaches zero. The check makes each chain's step longer
+by 64/``W`` + 2 + *L* cycles, where *L* is the ring latency (18 cycles at ``W`` = 16 on the
+reference ring). In a readback the collector copies its records into the buffer only after the last
+return of a run that passed, so a failed readback leaves the buffer, ``RB_COUNT`` and ``RB_CRC`` as
+they were.
+
+A reset of the controller ends a run in any phase. Every control register goes back to idle, and
+the host drops the returns of the frames sent before the reset, so the next run starts from a
+count of zero.
+
 Node frame engine
 -----------------
 

@@ -108,10 +108,12 @@ Interface specification
      - medium
      - A node reset alone during its chain's LOAD: the chain was not loaded, yet the run
        reported success.
-     - None in this release. The controller does not read the nodes' status after the loads; a
-       node reset during a repair run is outside normal use, and software can read each repair
-       node's ``STATUS``. Listed as a known issue.
-     - none
+     - After each chain's LOAD the controller reads the node's ``CTRL`` and waits for the slot. A
+       node reset clears ``CTRL``, so a slot other than 3 fails the run with code 14, and the
+       READ is the run's last frame (interface specification, Loading the chains).
+     - ``psn-unit-repair_ctrl`` at W = 16 and 32 (node of chain 0 reset in its load, node of the
+       last chain reset, node of chain 1 reset in a readback, CTRL READ return lost, and a
+       controller reset in each phase of a run), repair test ``node_reset_load``
    * - P6
      - medium
      - A four-cycle mux settle was shorter than the clock cell's switch for slow functional
