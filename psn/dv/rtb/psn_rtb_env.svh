@@ -14,10 +14,21 @@ class psn_rtb_env;
   bit variant_ring;
   int unsigned max_latency;
   longint unsigned reset_end;
+  int unsigned fuse_timeout = FUSE_TIMEOUT_RESET;
+  bit [IRQ_W-1:0] irq_enable = '0;
 
-  // Bounds where the specification gives no cycle
-  int unsigned first_request_bound = 16;
+  // Bounds where the specification gives no cycle: the ENUM of a readback or soft repair,
+  // and the end of a soft repair whose image fails or of a readback that overflows
+  int unsigned enum_bound = 64;
   int unsigned failure_bound = 32;
+
+  // Plans for the next run: a command written while it runs, and a reset of one repair node
+  bit [2:0] refuse_bits = '0;
+  psn_rtb_node_reset_t node_reset = '{-1, 0, 1'b0};
+  int unsigned node_reset_low = 1;
+
+  // REPAIR_STATUS bit 2, set by a refused command until the next run starts
+  bit refused = 1'b0;
 
   function new(virtual psn_rtb_probe_if probe, virtual psn_rtb_apb_if apb_if,
                virtual psn_rtb_fuse_if fuse_if, int unsigned width, bit repair_en,
@@ -31,7 +42,7 @@ class psn_rtb_env;
     fuse = new(fuse_if, probe);
     mon = new(probe, width);
     pins = new(probe);
-    model = new(width);
+    model = new(width, max_latency);
     probe.rst_n = 1'b0;
     probe.node_rst_n = '1;
     probe.repair_auto = 1'b0;
@@ -135,6 +146,10 @@ class psn_rtb_env;
     foreach (model.buffer[i]) model.buffer[i] = '0;
     model.rb_count = 0;
     model.rb_crc = '0;
+    model.records_applied = 0;
+    fuse_timeout = FUSE_TIMEOUT_RESET;
+    irq_enable = '0;
+    refused = 1'b0;
   endtask
 
   // The first accesses after a reset, from the first cycle in which the host runs or one later
@@ -145,6 +160,7 @@ class psn_rtb_env;
     apb.transfer(1'b1, HREG_IRQ_ENABLE, 32'hC, rdata, slverr, access_cycle,
                  reset_end + (first_cycle ? 2 : 3));
     psn_rtb_report::check(!slverr, "IRQ_ENABLE write in the first cycle after reset refused");
+    irq_enable = 4'hC;
     apb.expect_read(HREG_REPAIR_STATUS, 32'd0, '1, "REPAIR_STATUS after reset");
     apb.expect_read(HREG_ID, {HOST_ID_MAGIC, 8'(max_latency), 7'd0, repair_en, 8'(width)}, '1,
                     "host ID");
@@ -163,6 +179,18 @@ class psn_rtb_env;
   task automatic clear_irq();
     longint unsigned access_cycle;
     apb.write(HREG_IRQ_STATUS, 32'hF, access_cycle);
+  endtask
+
+  task automatic set_irq_enable(bit [IRQ_W-1:0] value);
+    longint unsigned access_cycle;
+    apb.write(HREG_IRQ_ENABLE, 32'(value), access_cycle);
+    irq_enable = value;
+  endtask
+
+  task automatic set_fuse_timeout(int unsigned cycles);
+    longint unsigned access_cycle;
+    apb.write(HREG_FUSE_TIMEOUT, cycles, access_cycle);
+    fuse_timeout = cycles;
   endtask
 
   // Comparisons
@@ -256,38 +284,26 @@ class psn_rtb_env;
     end
   endfunction
 
-  // Fuse reads of one run: addresses in order, the handshake's spacing and the count
-  task automatic check_fuse_reads(longint unsigned start, int unsigned words, bit timed_out,
-                                  output longint unsigned last_event);
-    longint unsigned limit = probe.cycle + 40 * words + 2000;
-    while (fuse.reads.size() < words && probe.cycle < limit) step();
-    step(40);
-    psn_rtb_report::check_value(fuse.reads.size(), words, "fuse words read");
-    last_event = start;
-    foreach (fuse.reads[k]) begin
-      psn_rtb_report::check_value(fuse.reads[k].addr, k, $sformatf("address of fuse read %0d", k));
-      if (k == 0) begin
-        psn_rtb_report::check(fuse.reads[0].request > start &&
-                              fuse.reads[0].request <= start + first_request_bound,
-                              $sformatf("first fuse request in cycle %0d, expected %0d to %0d",
-                                        fuse.reads[0].request, start + 1,
-                                        start + first_request_bound));
-        psn_rtb_report::info($sformatf("first fuse request %0d cycles after the start",
-                                       fuse.reads[0].request - start));
-      end else if (fuse.reads[k-1].answered) begin
-        psn_rtb_report::check_value(fuse.reads[k].request, fuse.reads[k-1].ack_low + 1,
-                                    $sformatf("cycle of fuse request %0d", k));
-      end
-      psn_rtb_report::check(fuse.reads[k].answered == !(timed_out && k == words - 1),
-                            $sformatf("fuse read %0d answered %0d", k, fuse.reads[k].answered));
-      last_event = fuse.reads[k].answered ? fuse.reads[k].ack : fuse.reads[k].request;
+  function void compare_fuse_reads(psn_rtb_prediction run);
+    psn_rtb_report::check_value(fuse.reads.size(), run.fuse_reads.size(), "fuse words read");
+    for (int k = 0; k < fuse.reads.size() && k < run.fuse_reads.size(); k++) begin
+      psn_rtb_fuse_read_t seen = fuse.reads[k];
+      psn_rtb_fuse_read_t wanted = run.fuse_reads[k];
+      bit same = seen.addr == wanted.addr && seen.request == wanted.request &&
+          seen.answered == wanted.answered;
+      if (wanted.answered) same &= seen.ack == wanted.ack && seen.ack_low == wanted.ack_low;
+      psn_rtb_report::check(same, $sformatf(
+                            "fuse read %0d: expected address %0d request %0d acknowledge %0d to %0d, seen address %0d request %0d acknowledge %0d to %0d",
+                            k, wanted.addr, wanted.request, wanted.ack, wanted.ack_low, seen.addr,
+                            seen.request, seen.ack, seen.ack_low));
     end
-  endtask
+  endfunction
 
-  task automatic expect_status(int unsigned state, int unsigned code, int records = -1);
+  task automatic expect_status(int unsigned state, int unsigned code, int records = -1,
+                               bit refused_bit = 1'b0);
     bit [31:0] mask = records < 0 ? 32'h0000_FF07 : 32'hFFFF_FF07;
-    apb.expect_read(HREG_REPAIR_STATUS, {16'(records), 8'(code), 6'd0, 2'(state)}, mask,
-                    "REPAIR_STATUS");
+    apb.expect_read(HREG_REPAIR_STATUS, {16'(records), 8'(code), 5'd0, refused_bit, 2'(state)},
+                    mask, "REPAIR_STATUS");
   endtask
 
   task automatic check_buffer(int unsigned words, string what);
@@ -296,72 +312,89 @@ class psn_rtb_env;
                       $sformatf("%s, buffer word %0d", what, i));
   endtask
 
-  task automatic check_failure(int unsigned code, longint unsigned after, int unsigned bound,
-                               bit [MAX_CELLS-1:0] latches_before[2], bit fail_before);
-    longint unsigned limit = after + bound;
-    while (mon.irq_rise.size() == 0 && probe.cycle < limit + 4) step();
-    step(8);
-    psn_rtb_report::check(mon.irq_rise.size() == 1, $sformatf(
-                          "o_irq rose %0d times, expected once within %0d cycles of %0d",
-                          mon.irq_rise.size(), bound, after));
-    if (mon.irq_rise.size() > 0) begin
-      longint unsigned failed = mon.irq_rise[0] - 1;
-      psn_rtb_report::check(failed > after && failed <= limit, $sformatf(
-                            "run failed in cycle %0d, expected %0d to %0d", failed, after + 1,
-                            limit));
-      psn_rtb_report::info($sformatf("run failed %0d cycles after cycle %0d", failed - after,
-                                     after));
-      if (fail_before)
-        psn_rtb_report::check(mon.fail_rise.size() == 0 && mon.fail_fall.size() == 0,
-                              "o_repair_fail changed between two failed runs");
-      else
-        compare_cycles("o_repair_fail rise", mon.fail_rise, '{failed});
-    end
-    expect_status(REPAIR_FAILED, code);
-    apb.expect_read(HREG_IRQ_STATUS, 32'h8, 32'hC, "IRQ_STATUS after a failed run");
-    psn_rtb_report::check(probe.repair_fail && probe.irq, "o_repair_fail and o_irq high");
-    for (int r = 0; r < 2; r++) begin
-      psn_rtb_report::check(mon.updates[r].size() == 0, $sformatf(
-                            "repair node %0d updated in a failed run", 4 + r));
-      model.latches[r] = latches_before[r];
-    end
-    check_chains("after a failed run", 1'b0);
+  static function bit [31:0] command_bit(psn_rtb_run_e kind);
+    return 32'd1 << (kind == RUN_FUSE ? RCMD_FUSE_BIT : kind == RUN_READBACK ?
+                     RCMD_READBACK_BIT : RCMD_SOFT_BIT);
+  endfunction
+
+  // The planned command while a run is active, its access exactly in cycle at
+  task automatic refuse(longint unsigned at);
+    bit [31:0] rdata;
+    bit slverr;
+    longint unsigned access_cycle;
+    apb.transfer(1'b1, HREG_REPAIR_CMD, 32'(refuse_bits), rdata, slverr, access_cycle, at);
+    psn_rtb_report::check(!slverr, "REPAIR_CMD written during a run answered with PSLVERR");
+    psn_rtb_report::info($sformatf("command 0x%0h written in cycle %0d during the run",
+                                   refuse_bits, access_cycle));
+    refused = 1'b1;
   endtask
 
-  // One run of the repair controller, from its command (or its automatic start) to its
-  // end, with every check that the run allows
+  // Cycle of the planned node reset inside its chain's LOAD, from a dry run of the model
+  function void plan_node_reset(psn_rtb_run_e kind, longint unsigned enum_cycle,
+                                psn_rtb_record_t records[$]);
+    psn_rtb_prediction dry = new();
+    psn_rtb_node_reset_t none = '{-1, 0, 1'b0};
+    bit [MAX_CELLS-1:0] cells[2] = model.cells;
+    bit [MAX_CELLS-1:0] latches[2] = model.latches;
+    bit [31:0] buffer[BUFFER_WORDS] = model.buffer;
+    int unsigned rb_count = model.rb_count;
+    bit [31:0] rb_crc = model.rb_crc;
+    int unsigned records_applied = model.records_applied;
+    int unsigned node = model.node_of_chain[node_reset.chain];
+    int port = model.repair_port(node);
+    longint unsigned candidates[$];
+    longint unsigned first;
+    longint unsigned last;
+
+    if (kind == RUN_READBACK) model.predict_readback(dry, enum_cycle, none);
+    else model.predict_repair(dry, enum_cycle, records, none);
+    model.cells = cells;
+    model.latches = latches;
+    model.buffer = buffer;
+    model.rb_count = rb_count;
+    model.rb_crc = rb_crc;
+    model.records_applied = records_applied;
+    if (dry.shifts[port].size() < 2) begin
+      psn_rtb_report::setup_error("no LOAD to reset a node in");
+      return;
+    end
+    first = dry.shifts[port][0].cycle;
+    last = dry.shifts[port][$].cycle;
+
+    // Lost words: any cycle of the load. Otherwise a cycle in which no word is near the node
+    // or the stage after it, so that the ring loses nothing.
+    for (longint unsigned cycle = first; cycle <= last; cycle++) begin
+      bit quiet = 1'b1;
+      if (!node_reset.words_lost)
+        foreach (dry.words[i]) begin
+          longint unsigned at_node = dry.words[i].cycle + 2 * node;
+          if (at_node + 2 >= cycle && at_node <= cycle + node_reset_low + 4) quiet = 1'b0;
+        end
+      if (quiet) candidates.push_back(cycle);
+    end
+    if (candidates.size() == 0) begin
+      psn_rtb_report::setup_error("no quiet cycle in the LOAD for a node reset");
+      return;
+    end
+    node_reset.cycle = candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  // One run of the repair controller, from its command (or its automatic start) to its end,
+  // with every check that the run allows
   task automatic repair(psn_rtb_run_e kind, bit [31:0] image[$], bit auto_start = 1'b0,
                         int timeout_word = -1, output psn_rtb_prediction run);
     psn_rtb_record_t records[$];
-    int unsigned code = RERR_NONE;
-    int unsigned words = 0;
     longint unsigned start;
-    longint unsigned last_event;
-    longint unsigned enum_cycle = 0;
-    bit [MAX_CELLS-1:0] latches_before[2];
+    bit refuse_late = 1'b0;
     bit fail_before = probe.repair_fail;
+    bit refused_run;
     bit [31:0] soft_image[$];
-    psn_rtb_word_t ring_words[$];
 
-    for (int r = 0; r < 2; r++) latches_before[r] = model.latches[r];
-    run = null;
-
-    // Expected outcome of the image checks
-    if (kind == RUN_FUSE) begin
-      words = model.fuse_words(image);
-      code = model.check_image(image, records);
-      if (timeout_word >= 0 && timeout_word < int'(words)) begin
-        words = timeout_word + 1;
-        code = RERR_FUSE_TIMEOUT;
-      end
-    end else if (kind == RUN_SOFT) begin
-      model.buffer_image(soft_image);
-      code = model.check_image(soft_image, records);
-    end
+    run = new();
 
     // Start
     if (auto_start) begin
-      start = reset_end + 2 + max_latency - 1;
+      start = reset_end + max_latency + 1;
     end else begin
       clear_irq();
       step(2);
@@ -369,114 +402,164 @@ class psn_rtb_env;
       if (kind == RUN_FUSE) fuse.load(image);
       fuse.reads.delete();
       fuse.timeout_word = timeout_word;
-      apb.write(HREG_REPAIR_CMD, 32'd1 << (kind == RUN_FUSE ? RCMD_FUSE_BIT :
-                                         kind == RUN_READBACK ? RCMD_READBACK_BIT :
-                                         RCMD_SOFT_BIT), start);
+      apb.write(HREG_REPAIR_CMD, command_bit(kind), start);
     end
+    refused = 1'b0;
 
+    // Course up to the ENUM
     if (kind == RUN_FUSE) begin
-      check_fuse_reads(start, words, code == RERR_FUSE_TIMEOUT, last_event);
+      model.predict_fuse(run, start, image, timeout_word, fuse_timeout, fuse.ack_latency,
+                         fuse.low_delay, records);
+    end else if (kind == RUN_SOFT) begin
+      model.buffer_image(soft_image);
+      run.error_code = model.check_image(soft_image, records);
+      run.sends = run.error_code == RERR_NONE;
+      if (!run.sends) model.records_applied = 0;
     end else begin
-      last_event = start;
+      run.sends = 1'b1;
     end
 
-    // Image check failures send nothing
-    if (code != RERR_NONE) begin
-      if (code == RERR_FUSE_TIMEOUT) begin
-        bit [31:0] timeout;
-        apb.read(HREG_FUSE_TIMEOUT, timeout);
-        last_event += timeout[15:0] - 1;
+    // A command while the run is active, in the start cycle of an automatic run
+    if (refuse_bits != 0) begin
+      if (!run.sends || irq_enable[IRQ_REPAIR_ERR])
+        psn_rtb_report::setup_error("a refused command needs a run that sends, without REPAIR_ERR enabled");
+      if (auto_start) refuse(start);
+      else if ($urandom_range(1, 0)) refuse(start + 2 + $urandom_range(3, 0));
+      else refuse_late = 1'b1;
+    end
+    refused_run = refused || refuse_late;
+
+    if (run.sends) begin
+      psn_rtb_node_reset_t node_reset_now;
+
+      // ENUM
+      if (kind != RUN_FUSE) begin
+        longint unsigned limit = start + enum_bound + (kind == RUN_SOFT ? 2 * BUFFER_WORDS : 0);
+        while (mon.ring.size() == 0 && probe.cycle < limit) step();
+        psn_rtb_report::check(mon.ring.size() > 0, $sformatf("no ENUM on the ring by cycle %0d",
+                                                             limit));
+        if (mon.ring.size() == 0) return;
+        run.enum_cycle = mon.ring[0].cycle;
+        psn_rtb_report::info($sformatf("ENUM admitted %0d cycles after the command",
+                                       run.enum_cycle - start));
       end
-      check_failure(code, last_event, failure_bound + (kind == RUN_FUSE ? 8 * words : 0),
-                    latches_before, fail_before);
-      psn_rtb_report::check(mon.ring.size() == 0, $sformatf(
-                            "%0d ring words sent by a run whose image failed", mon.ring.size()));
-      if (kind == RUN_FUSE) begin
-        int unsigned read_words = code == RERR_FUSE_TIMEOUT ? words - 1 : words;
-        model.fuse_read_into_buffer(image, read_words);
-        check_buffer(read_words, "failed fuse run");
+
+      // The rest of the run, with the planned node reset
+      if (node_reset.chain >= 0) plan_node_reset(kind, run.enum_cycle, records);
+      node_reset_now = node_reset;
+      if (kind == RUN_READBACK) model.predict_readback(run, run.enum_cycle, node_reset_now);
+      else model.predict_repair(run, run.enum_cycle, records, node_reset_now);
+      if (node_reset_now.chain >= 0) begin
+        int unsigned node = model.node_of_chain[node_reset_now.chain];
+        int unsigned low = node_reset_low;
+        psn_rtb_report::info($sformatf("reset of node %0d alone in cycles %0d to %0d", node,
+                                       node_reset_now.cycle, node_reset_now.cycle + low - 1));
+        fork
+          begin
+            wait_until(node_reset_now.cycle);
+            probe.node_rst_n[node] = 1'b0;
+            step(low);
+            probe.node_rst_n[node] = 1'b1;
+          end
+        join_none
       end
-      return;
+
+      if (refuse_late) begin
+        longint unsigned first = probe.cycle + 2 > run.enum_cycle ? probe.cycle + 2 : run.enum_cycle;
+        longint unsigned last = run.end_known ? run.end_cycle - 8 : run.last_word_cycle;
+        refuse(first >= last ? first : first + $urandom_range(last - first, 0));
+      end
     end
 
-    // ENUM from the controller
-    begin
-      longint unsigned limit = last_event + 64 + 4 * (2 * records.size() + 3);
-      while (mon.ring.size() == 0 && probe.cycle < limit) step();
-      psn_rtb_report::check(mon.ring.size() > 0, $sformatf(
-                            "no ENUM on the ring by cycle %0d", limit));
-      if (mon.ring.size() == 0) return;
-      enum_cycle = mon.ring[0].cycle;
-      psn_rtb_report::info($sformatf("ENUM admitted %0d cycles after cycle %0d", enum_cycle -
-                                     last_event, last_event));
-    end
-
-    if (kind == RUN_READBACK) run = model.predict_readback(enum_cycle);
-    else run = model.predict_repair(enum_cycle, records);
-
-    // Node check failures send ENUM and the READs only
-    if (run.error_code == RERR_MISSING_NODE || run.error_code == RERR_NOT_REPAIR) begin
-      check_failure(run.error_code, run.last_return_cycle, failure_bound, latches_before, fail_before);
-      compare_words("ring", mon.ring, run.words);
-      for (int r = 0; r < 2; r++)
-        psn_rtb_report::check(mon.shifts[r].size() == 0, $sformatf(
-                              "repair node %0d shifted in a failed run", 4 + r));
-      return;
-    end
-
-    if (kind != RUN_READBACK) begin
-      // The state reads running until the last word has come back
-      longint unsigned probe_at = run.end_cycle - longint'($urandom_range(1, 0));
-      bit [31:0] status;
-      apb.read(HREG_REPAIR_STATUS, status, probe_at);
-      psn_rtb_report::check_value(status[1:0], probe_at >= run.end_cycle ? REPAIR_DONE :
-                                  REPAIR_RUNNING, $sformatf(
-                                  "REPAIR_STATUS state in cycle %0d, the run ending in %0d",
-                                  probe_at, run.end_cycle));
-      wait_until(run.end_cycle + model.latency + 40);
-      compare_cycles("o_irq rise", mon.irq_rise, '{run.end_cycle + 1});
-      if (fail_before) compare_cycles("o_repair_fail fall", mon.fail_fall, '{run.end_cycle});
-      else psn_rtb_report::check(mon.fail_fall.size() == 0, "o_repair_fail changed");
-      psn_rtb_report::check(mon.fail_rise.size() == 0, "o_repair_fail rose in a good run");
-    end else if (run.error_code == RERR_NONE) begin
-      longint unsigned limit = run.last_word_cycle + model.latency + 1200;
-      while (mon.irq_rise.size() == 0 && probe.cycle < limit) step();
-      step(40);
-      psn_rtb_report::check(mon.irq_rise.size() == 1 && mon.irq_rise[0] > run.last_word_cycle,
-                            $sformatf("o_irq should rise once after the last word, in cycle %0d or later",
-                                      run.last_word_cycle + 1));
-      if (mon.irq_rise.size() > 0)
-        psn_rtb_report::info($sformatf("readback ended %0d cycles after its last word",
-                                       mon.irq_rise[0] - run.last_word_cycle));
-    end
-
-    if (run.error_code == RERR_RB_OVERFLOW) begin
-      check_failure(RERR_RB_OVERFLOW, enum_cycle, run.last_word_cycle - enum_cycle + 1200,
-                    latches_before, fail_before);
-      step(model.latency + 40);
-      compare_words("ring", mon.ring, run.words, 1'b1);
-    end else begin
-      compare_words("ring", mon.ring, run.words);
-      compare_events(run);
-      expect_status(REPAIR_DONE, RERR_NONE, kind == RUN_READBACK ? -1 : records.size());
-      apb.expect_read(HREG_IRQ_STATUS, 32'h4, 32'hC, "IRQ_STATUS after a good run");
-      psn_rtb_report::check(!probe.repair_fail, "o_repair_fail low after a good run");
-      check_chains("after the run");
-    end
-    apb.expect_read(HREG_ENUM, {15'd0, 1'b1, 8'(model.latency), 2'd0, 6'(model.node_count)},
-                    32'h0001_FF3F, "host ENUM");
-    if (kind != RUN_FUSE)
-      psn_rtb_report::check(fuse.reads.size() == 0, "fuse read outside a fuse run");
+    finish(kind, run, start, fail_before, refused_run);
 
     // Buffer
     if (kind == RUN_FUSE) begin
+      int unsigned words = 0;
+      foreach (run.fuse_reads[k]) if (run.fuse_reads[k].answered) words++;
       model.fuse_read_into_buffer(image, words);
       check_buffer(words, "fuse run");
     end else if (kind == RUN_READBACK) begin
       apb.expect_read(HREG_RB_COUNT, model.rb_count, '1, "RB_COUNT");
       apb.expect_read(HREG_RB_CRC, model.rb_crc, '1, "RB_CRC");
-      check_buffer(2 * model.rb_count + 3, "readback");
+      if (model.rb_count > 0 || model.buffer[0] != 0) check_buffer(2 * model.rb_count + 3, "readback");
     end
+
+    refuse_bits = '0;
+    node_reset.chain = -1;
+  endtask
+
+  // End of a run: REPAIR_STATUS around its end, the interrupt, o_repair_fail, and everything
+  // the run sent and did
+  task automatic finish(psn_rtb_run_e kind, psn_rtb_prediction run, longint unsigned start,
+                        bit fail_before, bit refused_run);
+    bit good = run.error_code == RERR_NONE;
+    bit [IRQ_W-1:0] irq_cause = good ? 4'h4 : 4'h8;
+    longint unsigned end_cycle;
+
+    if (run.end_known) begin
+      bit [31:0] status;
+      longint unsigned at = run.end_cycle - longint'($urandom_range(1, 0));
+      if (probe.cycle + 2 < at) begin
+        apb.read(HREG_REPAIR_STATUS, status, at);
+        if (at < run.end_cycle)
+          psn_rtb_report::check_value(status[1:0], REPAIR_RUNNING, $sformatf(
+                                      "REPAIR_STATUS state in cycle %0d, the run ending in %0d",
+                                      at, run.end_cycle));
+        else
+          psn_rtb_report::check_value({status[15:8], status[1:0]}, {8'(run.error_code),
+                                      good ? REPAIR_DONE : REPAIR_FAILED}, $sformatf(
+                                      "REPAIR_STATUS code and state in cycle %0d, the end of the run",
+                                      at));
+      end
+      wait_until(run.end_cycle + model.latency + 40);
+      end_cycle = run.end_cycle;
+    end else begin
+      longint unsigned limit = kind == RUN_READBACK ? run.last_return_cycle + 600 :
+          start + failure_bound + 2 * BUFFER_WORDS;
+      if (!irq_enable[IRQ_REPAIR_DONE] || !irq_enable[IRQ_REPAIR_ERR])
+        psn_rtb_report::setup_error("a run without a specified end needs both repair interrupts");
+      while (mon.irq_rise.size() == 0 && probe.cycle < limit) step();
+      step(model.latency + 40);
+      psn_rtb_report::check(mon.irq_rise.size() > 0, $sformatf("o_irq did not rise by cycle %0d",
+                                                               limit));
+      end_cycle = mon.irq_rise.size() > 0 ? mon.irq_rise[0] - 1 : limit;
+      psn_rtb_report::info($sformatf("run ended in cycle %0d, %0d cycles after the start",
+                                     end_cycle, end_cycle - start));
+    end
+
+    // Interrupt and o_repair_fail
+    if ((irq_cause & irq_enable) != 0) compare_cycles("o_irq rise", mon.irq_rise, '{end_cycle + 1});
+    else psn_rtb_report::check_value(mon.irq_rise.size(), 0, "o_irq rises");
+    if (good && fail_before) begin
+      compare_cycles("o_repair_fail fall", mon.fail_fall, '{end_cycle});
+      psn_rtb_report::check_value(mon.fail_rise.size(), 0, "o_repair_fail rises");
+    end else if (!good && !fail_before) begin
+      compare_cycles("o_repair_fail rise", mon.fail_rise, '{end_cycle});
+      psn_rtb_report::check_value(mon.fail_fall.size(), 0, "o_repair_fail falls");
+    end else begin
+      psn_rtb_report::check(mon.fail_rise.size() == 0 && mon.fail_fall.size() == 0,
+                            "o_repair_fail changed");
+    end
+
+    // What the run sent and did
+    if (kind == RUN_FUSE) compare_fuse_reads(run);
+    else psn_rtb_report::check_value(fuse.reads.size(), 0, "fuse reads outside a fuse run");
+    compare_words("ring", mon.ring, run.words);
+    compare_events(run);
+
+    // Registers and outputs
+    expect_status(good ? REPAIR_DONE : REPAIR_FAILED, run.error_code, model.records_applied,
+                  refused_run);
+    apb.expect_read(HREG_IRQ_STATUS, 32'(irq_cause | (refused_run ? 4'h8 : 4'h0)), 32'hC,
+                    "IRQ_STATUS after the run");
+    psn_rtb_report::check_value(probe.repair_fail, !good, "o_repair_fail after the run");
+    psn_rtb_report::check_value(probe.irq, ((irq_cause | (refused_run ? 4'h8 : 4'h0)) &
+                                            irq_enable) != 0, "o_irq after the run");
+    check_chains("after the run");
+    if (run.sends && run.error_code != RERR_RETURN_LOST)
+      apb.expect_read(HREG_ENUM, {15'd0, 1'b1, 8'(model.latency), 2'd0, 6'(model.node_count)},
+                      32'h0001_FF3F, "host ENUM");
   endtask
 
   // A random image of the map, every record in range and in order

@@ -1,13 +1,5 @@
 // Fuse array with random latency on the host's request and acknowledge port
 
-typedef struct {
-  longint unsigned request;
-  longint unsigned ack;
-  longint unsigned ack_low;
-  int unsigned     addr;
-  bit              answered;
-} psn_rtb_fuse_read_t;
-
 class psn_rtb_fuse;
 
   virtual psn_rtb_fuse_if vif;
@@ -18,6 +10,11 @@ class psn_rtb_fuse;
   int unsigned max_latency = 6;
   bit hold_ack = 1'b1;
   int timeout_word = -1;
+
+  // Latencies of each word, drawn at load so that the model can take them
+  int unsigned ack_latency[BUFFER_WORDS];
+  int unsigned low_delay[BUFFER_WORDS];
+
   psn_rtb_fuse_read_t reads[$];
 
   function new(virtual psn_rtb_fuse_if vif, virtual psn_rtb_probe_if probe);
@@ -25,6 +22,7 @@ class psn_rtb_fuse;
     this.probe = probe;
     vif.ack = 1'b0;
     vif.data = '0;
+    draw_latencies();
   endfunction
 
   // Unused words hold random data, so that a read past the image shows
@@ -32,7 +30,17 @@ class psn_rtb_fuse;
     foreach (image[i]) image[i] = i < words.size() ? words[i] : $urandom;
     hold_ack = 1'($urandom);
     max_latency = $urandom_range(12, 1);
+    draw_latencies();
     reads.delete();
+  endfunction
+
+  // The acknowledge falls in the cycle after it rose, or with hold_ack one or two cycles
+  // after the request has dropped
+  function void draw_latencies();
+    foreach (ack_latency[i]) begin
+      ack_latency[i] = $urandom_range(max_latency, min_latency);
+      low_delay[i] = hold_ack ? 2 + $urandom_range(1, 0) : 1;
+    end
   endfunction
 
   task automatic run();
@@ -56,7 +64,7 @@ class psn_rtb_fuse;
             read.request = probe.cycle;
             read.addr = vif.addr;
             read.answered = 1'b0;
-            latency = $urandom_range(max_latency, min_latency);
+            latency = ack_latency[read.addr];
             state = WAIT;
           end
         end
@@ -89,7 +97,7 @@ class psn_rtb_fuse;
                                   "fuse request of word %0d not dropped in the cycle after its acknowledge",
                                   read.addr));
           if (!hold_ack) low_at = read.ack + 1;
-          else if (low_at == 0 && !vif.req) low_at = probe.cycle + 1 + $urandom_range(1, 0);
+          else if (low_at == 0 && !vif.req) low_at = probe.cycle + low_delay[read.addr] - 1;
           else if (low_at != 0 && vif.req)
             psn_rtb_report::error("fuse request raised again before the acknowledge fell");
           if (low_at != 0 && probe.cycle == low_at) begin

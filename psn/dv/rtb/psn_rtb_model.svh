@@ -17,21 +17,41 @@ typedef struct {
   bit [31:0]   value;
 } psn_rtb_record_t;
 
+typedef struct {
+  longint unsigned request;
+  longint unsigned ack;
+  longint unsigned ack_low;
+  int unsigned     addr;
+  bit              answered;
+} psn_rtb_fuse_read_t;
+
+// Reset of one repair node alone, from cycle on, inside its chain's step
+typedef struct {
+  int              chain;
+  longint unsigned cycle;
+  bit              words_lost;
+} psn_rtb_node_reset_t;
+
 typedef enum {
   RUN_FUSE,
   RUN_READBACK,
   RUN_SOFT
 } psn_rtb_run_e;
 
-// Everything one run sends and does, from its ENUM on
+// Everything one run does, from its start to its end
 class psn_rtb_prediction;
+  psn_rtb_fuse_read_t fuse_reads[$];
   psn_rtb_word_t words[$];
   psn_rtb_shift_t shifts[2][$];
   longint unsigned updates[2][$];
   longint unsigned captures[2][$];
+  longint unsigned enum_cycle;
   longint unsigned last_word_cycle;
   longint unsigned last_return_cycle;
+  // First cycle in which REPAIR_STATUS shows the run done or failed
   longint unsigned end_cycle;
+  bit end_known;
+  bit sends;
   int unsigned error_code;
 endclass
 
@@ -39,6 +59,7 @@ class psn_rtb_model;
 
   int unsigned width;
   int unsigned latency;
+  int unsigned max_latency;
 
   int unsigned node_count;
   bit [31:0] node_id[$];
@@ -60,9 +81,12 @@ class psn_rtb_model;
   bit [31:0] buffer[BUFFER_WORDS];
   int unsigned rb_count;
   bit [31:0] rb_crc;
+  int unsigned records_applied;
 
-  function new(int unsigned width);
+  function new(int unsigned width, int unsigned max_latency);
     this.width = width;
+    this.max_latency = max_latency;
+    records_applied = 0;
     load_map();
     foreach (buffer[i]) buffer[i] = '0;
     for (int r = 0; r < 2; r++) begin
@@ -259,42 +283,100 @@ class psn_rtb_model;
     return word;
   endfunction
 
+  // Fuse reads from the run's start. The array's latencies are its own draw: each
+  // acknowledge comes ack_latency cycles after its request and falls low_delay cycles later.
+  function void predict_fuse(psn_rtb_prediction run, longint unsigned start, bit [31:0] image[$],
+                             int timeout_word, int unsigned timeout,
+                             int unsigned ack_latency[BUFFER_WORDS],
+                             int unsigned low_delay[BUFFER_WORDS],
+                             output psn_rtb_record_t records[$]);
+    int unsigned words = fuse_words(image);
+    longint unsigned request = start + 2;
+    run.error_code = check_image(image, records);
+    if (timeout_word >= 0 && timeout_word < int'(words)) begin
+      words = timeout_word + 1;
+      run.error_code = RERR_FUSE_TIMEOUT;
+    end
+    for (int k = 0; k < int'(words); k++) begin
+      psn_rtb_fuse_read_t read;
+      read.request = request;
+      read.addr = k;
+      read.answered = k != timeout_word;
+      read.ack = 0;
+      read.ack_low = 0;
+      if (read.answered) begin
+        read.ack = request + ack_latency[k];
+        read.ack_low = read.ack + low_delay[k];
+        request = read.ack_low + 1;
+      end
+      run.fuse_reads.push_back(read);
+    end
+
+    // Outcome
+    run.end_known = run.error_code != RERR_NONE;
+    run.sends = run.error_code == RERR_NONE;
+    if (run.error_code == RERR_FUSE_TIMEOUT) run.end_cycle = run.fuse_reads[$].request + timeout + 1;
+    else if (run.error_code != RERR_NONE) run.end_cycle = run.fuse_reads[$].ack + 2;
+    else run.enum_cycle = run.fuse_reads[$].ack + 4;
+    if (run.error_code != RERR_NONE) records_applied = 0;
+  endfunction
+
   // A step that waits goes on three cycles after its awaited word is on i_ring
   function longint unsigned wait_return(psn_rtb_prediction run);
     run.last_return_cycle = run.words[$].cycle + latency;
     return run.last_return_cycle + 3;
   endfunction
 
-  // ENUM, the identity READs and the node checks
-  function longint unsigned predict_identify(psn_rtb_prediction run, longint unsigned start);
-    longint unsigned cycle = start;
+  // The run's last frame is on o_ring; it fails or ends from two cycles after its return
+  function void finish_at_return(psn_rtb_prediction run, int unsigned code);
+    run.last_word_cycle = run.words[$].cycle;
+    run.last_return_cycle = run.last_word_cycle + latency;
+    run.end_cycle = run.last_return_cycle + 2;
+    run.end_known = 1'b1;
+    run.error_code = code;
+  endfunction
+
+  // ENUM, the identity READs and the node checks; 0 when a node check fails
+  function bit predict_identify(psn_rtb_prediction run, longint unsigned start,
+                                output longint unsigned cycle);
+    cycle = start;
+    run.enum_cycle = start;
+    run.sends = 1'b1;
+    run.error_code = RERR_NONE;
     frame32(run.words, cycle, header(FRAME_ENUM, 0, 0), 32'd0);
     cycle = wait_return(run);
     for (int c = 0; c < chains; c++) begin
-      frame32(run.words, cycle, header(FRAME_READ, node_of_chain[c], NREG_ID), 32'd0);
+      int unsigned node = node_of_chain[c];
+      frame32(run.words, cycle, header(FRAME_READ, node, NREG_ID), 32'd0);
+      if (node >= node_count || node_id[node] == 0) begin
+        finish_at_return(run, RERR_MISSING_NODE);
+        return 1'b0;
+      end
+      if (node_id[node][7:0] != NODE_TYPE_REPAIR) begin
+        finish_at_return(run, RERR_NOT_REPAIR);
+        return 1'b0;
+      end
       cycle = wait_return(run);
     end
-    run.error_code = RERR_NONE;
-    for (int c = 0; c < chains && run.error_code == RERR_NONE; c++) begin
-      int unsigned node = node_of_chain[c];
-      if (node >= node_count || node_id[node] == 0) run.error_code = RERR_MISSING_NODE;
-      else if (node_id[node][7:0] != NODE_TYPE_REPAIR) run.error_code = RERR_NOT_REPAIR;
-    end
-    return cycle;
+    return 1'b1;
   endfunction
 
-  // One chain's paced LOAD from cycle onwards, with its node's shifts
+  // One chain's paced LOAD from cycle onwards, with its node's shifts and update before cut
+  // (0 for none), applied to the chain
   function void predict_load(psn_rtb_prediction run, inout longint unsigned cycle,
                              input int unsigned chain, input bit recirc,
-                             input bit [MAX_CELLS-1:0] image);
+                             input bit [MAX_CELLS-1:0] image, input longint unsigned cut);
     int unsigned node = node_of_chain[chain];
     int port = repair_port(node);
     int unsigned length = chain_bits[chain];
     int unsigned payload = (length + width - 1) / width;
     longint unsigned offset = 2 * node;
     longint unsigned last_header;
+    longint unsigned last_shift = 0;
+    bit [MAX_CELLS-1:0] mask = '0;
     bit [31:0] parts[$];
 
+    for (int i = 0; i < int'(length); i++) mask[i] = 1'b1;
     split(load_header(node, !recirc, recirc, 1, length), 64, parts);
     foreach (parts[i]) begin
       psn_rtb_word_t word;
@@ -305,7 +387,7 @@ class psn_rtb_model;
     end
     last_header = cycle - 1;
 
-    for (int n = 0; n < payload; n++) begin
+    for (int n = 0; n < int'(payload); n++) begin
       psn_rtb_word_t word;
       word.cycle = last_header + 1 + (n + 1) * width;
       word.sof = 1'b0;
@@ -315,84 +397,104 @@ class psn_rtb_model;
     cycle = last_header + 1 + (payload + 1) * width;
 
     // Node side
-    if (recirc) begin
-      for (int k = 0; k < length; k++) begin
-        psn_rtb_shift_t shift;
-        shift.cycle = last_header + offset + 1 + k;
-        shift.si = image[length-1-k];
-        run.shifts[port].push_back(shift);
-      end
-    end else begin
-      for (int n = 0; n < payload; n++) begin
-        longint unsigned arrival = last_header + 1 + (n + 1) * width + offset;
-        for (int i = 0; i < width && n * width + i < length; i++) begin
-          psn_rtb_shift_t shift;
-          shift.cycle = arrival + 1 + i;
-          shift.si = image[length-1-(n*width+i)];
-          run.shifts[port].push_back(shift);
-        end
-      end
-      run.updates[port].push_back(run.shifts[port][$].cycle + 1);
+    for (int k = 0; k < int'(length); k++) begin
+      psn_rtb_shift_t shift;
+      if (recirc) shift.cycle = last_header + offset + 1 + k;
+      else shift.cycle = last_header + 1 + (k / width + 1) * width + offset + 1 + k % width;
+      shift.si = image[length-1-k];
+      last_shift = shift.cycle;
+      if (cut != 0 && shift.cycle >= cut) continue;
+      run.shifts[port].push_back(shift);
+      cells[port] = {cells[port][MAX_CELLS-2:0], shift.si} & mask;
+    end
+    if (!recirc && (cut == 0 || last_shift + 1 < cut)) begin
+      run.updates[port].push_back(last_shift + 1);
+      latches[port] = cells[port];
     end
   endfunction
 
-  // A load run (from the fuses or the buffer) of the given records
-  function psn_rtb_prediction predict_repair(longint unsigned start, psn_rtb_record_t records[$]);
-    psn_rtb_prediction run = new();
-    longint unsigned cycle = predict_identify(run, start);
-    if (run.error_code != RERR_NONE) begin
-      run.last_word_cycle = run.words[$].cycle;
-      run.end_cycle = cycle;
-      return run;
+  // CTRL READ after a chain's LOAD; 0 when the chain's node was reset and the run ends there
+  function bit predict_ctrl_read(psn_rtb_prediction run, inout longint unsigned cycle,
+                                 input int unsigned chain, input psn_rtb_node_reset_t node_reset);
+    frame32(run.words, cycle, header(FRAME_READ, node_of_chain[chain], NREG_CTRL), 32'd0);
+    if (node_reset.chain != int'(chain)) begin
+      cycle = wait_return(run);
+      return 1'b1;
     end
-    for (int c = 0; c < chains; c++) begin
+    if (node_reset.words_lost) begin
+      run.last_word_cycle = run.words[$].cycle;
+      run.end_cycle = run.last_word_cycle + 2 * max_latency + 2;
+      run.end_known = 1'b1;
+      run.error_code = RERR_RETURN_LOST;
+    end else begin
+      finish_at_return(run, RERR_NODE_RESET);
+    end
+    return 1'b0;
+  endfunction
+
+  // A load run (from the fuses or the buffer) of the given records from its ENUM
+  function void predict_repair(psn_rtb_prediction run, longint unsigned start,
+                               psn_rtb_record_t records[$], psn_rtb_node_reset_t node_reset);
+    longint unsigned cycle;
+    if (!predict_identify(run, start, cycle)) begin
+      records_applied = 0;
+      return;
+    end
+    for (int c = 0; c < int'(chains); c++) begin
       int unsigned node = node_of_chain[c];
-      bit [MAX_CELLS-1:0] image = chain_image(c, records);
+      longint unsigned cut = node_reset.chain == c ? node_reset.cycle + 1 : 0;
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd3);
-      predict_load(run, cycle, c, 1'b0, image);
+      predict_load(run, cycle, c, 1'b0, chain_image(c, records), cut);
+      if (!predict_ctrl_read(run, cycle, c, node_reset)) begin
+        records_applied = 0;
+        return;
+      end
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd0);
-      cells[repair_port(node)] = image;
-      latches[repair_port(node)] = image;
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle + latency + 2;
-    return run;
+    run.last_return_cycle = run.last_word_cycle + latency;
+    run.end_cycle = run.last_return_cycle + 2;
+    run.end_known = 1'b1;
+    records_applied = records.size();
   endfunction
 
-  // Readback: capture, recirculate and compress; end_cycle is the earliest end
-  function psn_rtb_prediction predict_readback(longint unsigned start);
-    psn_rtb_prediction run = new();
-    longint unsigned cycle = predict_identify(run, start);
+  // Readback from its ENUM: capture, recirculate and compress. Without overflow the buffer
+  // is written from two cycles after the last return and the run is done C + 2 N + 3 later.
+  function void predict_readback(psn_rtb_prediction run, longint unsigned start,
+                                 psn_rtb_node_reset_t node_reset);
+    longint unsigned cycle;
     psn_rtb_record_t records[$];
-    if (run.error_code != RERR_NONE) begin
-      run.last_word_cycle = run.words[$].cycle;
-      run.end_cycle = cycle;
-      return run;
-    end
-    for (int c = 0; c < chains; c++) begin
+    bit [31:0] image[$];
+    if (!predict_identify(run, start, cycle)) return;
+    for (int c = 0; c < int'(chains); c++) begin
       int unsigned node = node_of_chain[c];
       int port = repair_port(node);
+      longint unsigned cut = node_reset.chain == c ? node_reset.cycle + 1 : 0;
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd3);
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_RCMD), 32'd1);
-      run.captures[port].push_back(run.words[$].cycle + 2 * node + 1);
-      cells[port] = results[port];
-      predict_load(run, cycle, c, 1'b1, results[port]);
+      if (cut == 0 || run.words[$].cycle + 2 * node + 1 < cut) begin
+        run.captures[port].push_back(run.words[$].cycle + 2 * node + 1);
+        cells[port] = results[port];
+      end
+      predict_load(run, cycle, c, 1'b1, cells[port], cut);
+      if (!predict_ctrl_read(run, cycle, c, node_reset)) return;
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd0);
     end
     run.last_word_cycle = run.words[$].cycle;
-    run.end_cycle = run.last_word_cycle + latency + 2;
+    run.last_return_cycle = run.last_word_cycle + latency;
 
     readback_records(records);
     if (records.size() > MAX_RECORDS) begin
       run.error_code = RERR_RB_OVERFLOW;
-    end else begin
-      bit [31:0] image[$];
-      build_image(records, image);
-      foreach (image[i]) buffer[i] = image[i];
-      rb_count = records.size();
-      rb_crc = image[$];
+      run.end_known = 1'b0;
+      return;
     end
-    return run;
+    build_image(records, image);
+    foreach (image[i]) buffer[i] = image[i];
+    rb_count = records.size();
+    rb_crc = image[$];
+    run.end_cycle = run.last_return_cycle + 5 + chains + 2 * records.size();
+    run.end_known = 1'b1;
   endfunction
 
   // The fuse reader writes every word it reads into the buffer

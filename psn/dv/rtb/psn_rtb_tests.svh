@@ -19,6 +19,12 @@ class psn_rtb_tests;
       image_error(name);
       "err_timeout": err_timeout();
       "reset_load": reset_load();
+      "node_reset_load": node_reset_load();
+      "auto_command": auto_command();
+      "refuse_fuse": refuse_command(RCMD_FUSE_BIT);
+      "refuse_readback": refuse_command(RCMD_READBACK_BIT);
+      "refuse_soft": refuse_command(RCMD_SOFT_BIT);
+      "poweron_readback_soft": poweron_readback_soft();
       "unpaced": unpaced();
       "norepair": norepair();
       "node_missing": node_error(0, RERR_MISSING_NODE);
@@ -281,11 +287,10 @@ class psn_rtb_tests;
     psn_rtb_record_t records[$];
     psn_rtb_prediction run;
     bit [31:0] image[$];
-    longint unsigned access_cycle;
     int unsigned timeout = $urandom_range(64, 16);
     quiet_start();
     env.apb.expect_read(HREG_FUSE_TIMEOUT, FUSE_TIMEOUT_RESET, 32'hFFFF, "FUSE_TIMEOUT reset value");
-    env.apb.write(HREG_FUSE_TIMEOUT, timeout, access_cycle);
+    env.set_fuse_timeout(timeout);
     env.apb.expect_read(HREG_FUSE_TIMEOUT, timeout, 32'hFFFF, "FUSE_TIMEOUT");
     env.random_image(image, records, 50);
     env.repair(RUN_FUSE, image, 1'b0, $urandom_range(image.size() - 1, 0), run);
@@ -294,17 +299,18 @@ class psn_rtb_tests;
     check_host_idle(SRC_PINS);
   endtask
 
-  // Chip reset in the strap's repair load, then a node reset in a commanded one
+  // Chip reset in the strap's repair load, then a node reset in a commanded one that loses
+  // words in the ring
   task automatic reset_load();
     psn_rtb_record_t first[$];
     psn_rtb_record_t second[$];
     psn_rtb_prediction run;
+    psn_rtb_node_reset_t none = '{-1, 0, 1'b0};
+    psn_rtb_word_t admitted[$];
     bit [31:0] image[$];
     bit [31:0] image_second[$];
-    bit [MAX_CELLS-1:0] latches_first[2];
+    bit [MAX_CELLS-1:0] cells;
     longint unsigned cut;
-    longint unsigned access_cycle;
-    longint unsigned last_event;
 
     env.set_ring(2);
     env.preset_chains();
@@ -316,87 +322,142 @@ class psn_rtb_tests;
     env.after_reset();
 
     // Chip reset inside the load of chain 1
-    while (env.mon.ring.size() == 0 && env.probe.cycle < env.reset_end + 3000) env.step();
-    psn_rtb_report::check(env.mon.ring.size() > 0, "no ENUM from the strap's repair");
-    if (env.mon.ring.size() == 0) return;
-    run = env.model.predict_repair(env.mon.ring[0].cycle, first);
+    cells = env.model.cells[1];
+    run = new();
+    env.model.predict_fuse(run, env.reset_end + env.max_latency + 1, image, -1, env.fuse_timeout,
+                           env.fuse.ack_latency, env.fuse.low_delay, first);
+    env.model.predict_repair(run, run.enum_cycle, first, none);
     cut = run.shifts[1][0].cycle + $urandom_range(run.shifts[1].size() - 1, 1);
     env.wait_until(cut);
-    env.probe.rst_n = 1'b0;
-    env.step(4);
-    env.probe.rst_n = 1'b1;
-    env.reset_end = env.probe.cycle;
+    env.chip_reset(1'b1);
     psn_rtb_report::info($sformatf("chip reset from cycle %0d", cut));
     env.after_reset();
     env.step(10);
-    env.compare_events(run, cut);
-    foreach (env.mon.updates[1][i])
-      psn_rtb_report::check(env.mon.updates[1][i] < cut, $sformatf(
-                            "repair node 5 updated in cycle %0d after the reset", env.mon.updates[1][i]));
-    foreach (env.mon.shifts[r]) begin
-      foreach (env.mon.shifts[r][i])
-        psn_rtb_report::check(env.mon.shifts[r][i].cycle < cut + 2, $sformatf(
-                              "repair node %0d shifted in cycle %0d, in reset", 4 + r,
-                              env.mon.shifts[r][i].cycle));
-    end
-    for (int r = 0; r < 2; r++) env.model.latches[r] = '0;
-    env.check_chains("after the chip reset", 1'b0);
+
+    // Everything up to the reset, nothing after it
+    env.compare_fuse_reads(run);
+    foreach (run.words[i]) if (run.words[i].cycle <= cut) admitted.push_back(run.words[i]);
+    env.compare_words("ring up to the chip reset", env.mon.ring, admitted);
+    env.compare_events(run, cut + 1);
+    foreach (run.shifts[1][i])
+      if (run.shifts[1][i].cycle <= cut)
+        cells = {cells[MAX_CELLS-2:0], run.shifts[1][i].si} & env.length_mask(1);
+    env.model.cells[1] = cells;
+    env.check_chains("after the chip reset");
+
+    // The strap starts the repair again after the reset
     env.mon.clear();
     env.fuse.reads.delete();
     env.repair(RUN_FUSE, image, 1'b1, -1, run);
 
-    // Node reset of repair node 5 inside its load, long enough to lose a word in the ring
-    for (int r = 0; r < 2; r++) latches_first[r] = env.model.latches[r];
+    // Node 5 reset in its load long enough to lose a word: the CTRL READ never returns
     env.random_image(image_second, second, 70);
-    env.clear_irq();
-    env.step(2);
-    env.mon.clear();
-    env.fuse.load(image_second);
-    env.apb.write(HREG_REPAIR_CMD, 32'd1, access_cycle);
-    env.check_fuse_reads(access_cycle, env.model.fuse_words(image_second), 1'b0, last_event);
-    while (env.mon.ring.size() == 0 && env.probe.cycle < last_event + 3000) env.step();
-    psn_rtb_report::check(env.mon.ring.size() > 0, "no ENUM from the commanded repair");
-    if (env.mon.ring.size() == 0) return;
-    run = env.model.predict_repair(env.mon.ring[0].cycle, second);
-    cut = run.shifts[1][0].cycle + $urandom_range(run.shifts[1].size() - 1, 1);
-    env.wait_until(cut);
-    env.probe.node_rst_n[5] = 1'b0;
-    env.step(env.width + 4);
-    env.probe.node_rst_n[5] = 1'b1;
-    psn_rtb_report::info($sformatf("reset of node 5 from cycle %0d", cut));
-
-    // The lost return fails the run, and the host flushes
-    begin
-      longint unsigned lost = run.last_word_cycle + 2 * env.max_latency;
-      while (env.mon.irq_rise.size() == 0 && env.probe.cycle < lost + 40) env.step();
-      env.step(4);
-      psn_rtb_report::check(env.mon.irq_rise.size() == 1, "o_irq should rise once for the lost return");
-      if (env.mon.irq_rise.size() > 0) begin
-        psn_rtb_report::check(env.mon.irq_rise[0] > lost - 4 && env.mon.irq_rise[0] <= lost + 8,
-                              $sformatf("lost return reported in cycle %0d, expected near %0d",
-                                        env.mon.irq_rise[0] - 1, lost));
-        compare_cycles_single("o_repair_fail rise", env.mon.fail_rise, env.mon.irq_rise[0] - 1);
-      end
-      env.expect_status(REPAIR_FAILED, RERR_RETURN_LOST);
-      env.apb.expect_read(HREG_IRQ_STATUS, 32'h8, 32'hC, "IRQ_STATUS after the lost return");
-    end
-    env.compare_events(run, cut);
-    foreach (env.mon.updates[1][i])
-      psn_rtb_report::check(env.mon.updates[1][i] < cut, $sformatf(
-                            "repair node 5 updated in cycle %0d after its reset", env.mon.updates[1][i]));
-    env.model.latches[1] = latches_first[1];
-    env.check_chains("after the node reset", 1'b0);
+    env.node_reset = '{1, 0, 1'b1};
+    env.node_reset_low = env.width + 4;
+    env.repair(RUN_FUSE, image_second, 1'b0, -1, run);
+    if (run.error_code != RERR_RETURN_LOST)
+      psn_rtb_report::setup_error("the node reset should lose a return");
 
     // The host's own flush, then the same repair again
     env.wait_flush();
     env.repair(RUN_FUSE, image_second, 1'b0, -1, run);
   endtask
 
-  function void compare_cycles_single(string what, longint unsigned seen[$], longint unsigned cycle);
-    longint unsigned expected[$];
-    expected.push_back(cycle);
-    env.compare_cycles(what, seen, expected);
-  endfunction
+  // One repair node reset alone in its chain's LOAD without a word lost: its CTRL READ
+  // shows the reset, and only the chains before it are loaded
+  task automatic node_reset_load();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int chain = $urandom_range(env.model.chains - 1, 0);
+    quiet_start();
+    env.random_image(image, records, 80);
+    env.node_reset = '{chain, 0, 1'b0};
+    env.node_reset_low = $urandom_range(3, 1);
+    psn_rtb_report::info($sformatf("reset of chain %0d's node", chain));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_NODE_RESET)
+      psn_rtb_report::setup_error("the node reset should fail the run with code 14");
+
+    // Latches against the image, apart from the model's own account
+    for (int c = 0; c < int'(env.model.chains); c++) begin
+      int port = env.model.repair_port(env.model.node_of_chain[c]);
+      bit [MAX_CELLS-1:0] wanted = c < chain ? env.model.chain_image(c, records) : '0;
+      psn_rtb_report::check((env.probe.latches[port] & env.length_mask(port)) == wanted, $sformatf(
+                            "chain %0d latches after the node reset in chain %0d: expected 0x%0h, seen 0x%0h",
+                            c, chain, wanted, env.probe.latches[port] & env.length_mask(port)));
+    end
+
+    // Nothing was lost, so the next run needs no flush
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A command written in the cycle of the automatic start is refused
+  task automatic auto_command();
+    bit [31:0] image[$];
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    env.set_ring(2);
+    env.preset_chains();
+    env.random_image(image, records, 60);
+    env.fuse.load(image);
+    env.fuse.timeout_word = -1;
+    env.mon.clear();
+    env.chip_reset(1'b1);
+    env.after_reset();
+    env.set_irq_enable(4'h4);
+    env.refuse_bits = 3'($urandom_range(7, 1));
+    env.repair(RUN_FUSE, image, 1'b1, -1, run);
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A command bit written while a run of a random kind is active
+  task automatic refuse_command(int unsigned command);
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    psn_rtb_run_e kind = psn_rtb_run_e'($urandom_range(2, 0));
+    quiet_start();
+    fuse_repair(records, 50);
+    env.set_results(40);
+    env.set_irq_enable(4'h4);
+    env.refuse_bits = 3'(1 << command);
+    psn_rtb_report::info($sformatf("command bit %0d during a %s", command, kind.name()));
+    if (kind == RUN_FUSE) env.random_image(image, records, 50);
+    env.repair(kind, image, 1'b0, -1, run);
+
+    // The next run clears the refusal
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // Power-on repair, then a readback of random analysis results and a soft repair from it
+  task automatic poweron_readback_soft();
+    bit [31:0] image[$];
+    bit [31:0] none[$];
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    env.set_ring(2);
+    env.preset_chains();
+    env.random_image(image, records, $urandom_range(100, 0));
+    env.fuse.load(image);
+    env.fuse.timeout_word = -1;
+    env.mon.clear();
+    env.chip_reset(1'b1);
+    env.after_reset();
+    env.repair(RUN_FUSE, image, 1'b1, -1, run);
+    env.set_results($urandom_range(90, 0));
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    env.repair(RUN_SOFT, none, 1'b0, -1, run);
+    for (int r = 0; r < 2; r++)
+      psn_rtb_report::check((env.probe.latches[r] & env.length_mask(r)) ==
+                            (env.model.results[r] & env.length_mask(r)), $sformatf(
+                            "repair latches of node %0d after the soft repair should hold the analysis results",
+                            4 + r));
+    check_host_idle(SRC_PINS);
+  endtask
 
   // A LOAD from the tester pins, not paced, to repair node 4
   task automatic unpaced();
