@@ -1,15 +1,18 @@
-# Repair testbench tests, as name.seed, per build
+# Repair testbench tests, as name.seed, per build. Every run takes well under a second, so
+# each test runs with three seeds.
+psn_rtop_seeds = $(foreach test,$(1),$(addprefix $(test).,$(2)))
 
-PSN_RTOP_WIDE_TESTS := node_missing.1 node_not_repair.1 rb_overflow.1
+PSN_RTOP_REPAIR_TESTS := poweron command readback soft scan_active err_magic err_count err_crc \
+  err_order err_duplicate err_range err_timeout reset_load node_reset_load auto_command \
+  refuse_fuse refuse_readback refuse_soft poweron_readback_soft unpaced
 
-PSN_RTOP_TESTS_w16r1 := poweron.1 poweron.2 command.1 readback.1 soft.1 scan_active.1 \
-  err_magic.1 err_count.1 err_crc.1 err_order.1 err_duplicate.1 err_range.1 err_timeout.1 \
-  reset_load.1 reset_load.2 unpaced.1 $(PSN_RTOP_WIDE_TESTS)
-PSN_RTOP_TESTS_w32r1 := poweron.3 command.2 readback.2 soft.2 scan_active.2 err_magic.2 \
-  err_count.2 err_crc.2 err_order.2 err_duplicate.2 err_range.2 err_timeout.2 reset_load.3 \
-  unpaced.2
-PSN_RTOP_TESTS_w16r0 := norepair.1 unpaced.3
-PSN_RTOP_TESTS_w32r0 := norepair.2 unpaced.4
+PSN_RTOP_WIDE_TESTS := $(call psn_rtop_seeds,node_missing node_not_repair rb_overflow,1 2 3)
+
+PSN_RTOP_TESTS_w16r1 := $(call psn_rtop_seeds,$(PSN_RTOP_REPAIR_TESTS),1 2 3) \
+  $(PSN_RTOP_WIDE_TESTS)
+PSN_RTOP_TESTS_w32r1 := $(call psn_rtop_seeds,$(PSN_RTOP_REPAIR_TESTS),2 3 4)
+PSN_RTOP_TESTS_w16r0 := $(call psn_rtop_seeds,norepair unpaced,1 2 3)
+PSN_RTOP_TESTS_w32r0 := $(call psn_rtop_seeds,norepair unpaced,2 3 4)
 
 # The node check and overflow tests need a ring variant and a map of 128 memories, so they
 # get their own testbench build. Its map package is generated into the build folder and
