@@ -22,8 +22,11 @@ class psn_rtb_env;
   int unsigned enum_bound = 64;
   int unsigned failure_bound = 32;
 
-  // Plans for the next run: a command written while it runs, and a reset of one repair node
+  // Plans for the next run: more command bits in its own write, a command written while it
+  // runs, a fuse word whose acknowledge stays high, and a reset of one repair node
+  bit [2:0] command_extra = '0;
   bit [2:0] refuse_bits = '0;
+  int stuck_word = -1;
   psn_rtb_node_reset_t node_reset = '{-1, 0, 1'b0};
   int unsigned node_reset_low = 1;
 
@@ -291,7 +294,8 @@ class psn_rtb_env;
       psn_rtb_fuse_read_t wanted = run.fuse_reads[k];
       bit same = seen.addr == wanted.addr && seen.request == wanted.request &&
           seen.answered == wanted.answered;
-      if (wanted.answered) same &= seen.ack == wanted.ack && seen.ack_low == wanted.ack_low;
+      if (wanted.answered) same &= seen.ack == wanted.ack;
+      if (wanted.answered && k != stuck_word) same &= seen.ack_low == wanted.ack_low;
       psn_rtb_report::check(same, $sformatf(
                             "fuse read %0d: expected address %0d request %0d acknowledge %0d to %0d, seen address %0d request %0d acknowledge %0d to %0d",
                             k, wanted.addr, wanted.request, wanted.ack, wanted.ack_low, seen.addr,
@@ -402,14 +406,16 @@ class psn_rtb_env;
       if (kind == RUN_FUSE) fuse.load(image);
       fuse.reads.delete();
       fuse.timeout_word = timeout_word;
-      apb.write(HREG_REPAIR_CMD, command_bit(kind), start);
+      fuse.stuck_word = stuck_word;
+      fuse.stuck_cycles = fuse_timeout + 8;
+      apb.write(HREG_REPAIR_CMD, command_bit(kind) | 32'(command_extra), start);
     end
-    refused = 1'b0;
+    refused = command_extra != 0;
 
     // Course up to the ENUM
     if (kind == RUN_FUSE) begin
-      model.predict_fuse(run, start, image, timeout_word, fuse_timeout, fuse.ack_latency,
-                         fuse.low_delay, records);
+      model.predict_fuse(run, start, image, timeout_word, stuck_word, fuse_timeout,
+                         fuse.ack_latency, fuse.low_delay, records);
     end else if (kind == RUN_SOFT) begin
       model.buffer_image(soft_image);
       run.error_code = model.check_image(soft_image, records);
@@ -420,6 +426,8 @@ class psn_rtb_env;
     end
 
     // A command while the run is active, in the start cycle of an automatic run
+    if (refused && irq_enable[IRQ_REPAIR_ERR])
+      psn_rtb_report::setup_error("a refused command needs REPAIR_ERR disabled");
     if (refuse_bits != 0) begin
       if (!run.sends || irq_enable[IRQ_REPAIR_ERR])
         psn_rtb_report::setup_error("a refused command needs a run that sends, without REPAIR_ERR enabled");
@@ -485,7 +493,10 @@ class psn_rtb_env;
       if (model.rb_count > 0 || model.buffer[0] != 0) check_buffer(2 * model.rb_count + 3, "readback");
     end
 
+    command_extra = '0;
     refuse_bits = '0;
+    stuck_word = -1;
+    fuse.stuck_word = -1;
     node_reset.chain = -1;
   endtask
 
@@ -497,7 +508,8 @@ class psn_rtb_env;
     bit [IRQ_W-1:0] irq_cause = good ? 4'h4 : 4'h8;
     longint unsigned end_cycle;
 
-    if (run.end_known) begin
+    // Either REPAIR_STATUS or the interrupt cause on its edge
+    if (run.end_known && (!good && refused_run || $urandom_range(1, 0))) begin
       bit [31:0] status;
       longint unsigned at = run.end_cycle - longint'($urandom_range(1, 0));
       if (probe.cycle + 2 < at) begin
@@ -512,6 +524,17 @@ class psn_rtb_env;
                                       "REPAIR_STATUS code and state in cycle %0d, the end of the run",
                                       at));
       end
+    end else if (run.end_known) begin
+      bit [31:0] status;
+      longint unsigned at = run.end_cycle + longint'($urandom_range(1, 0));
+      if (probe.cycle + 2 < at) begin
+        apb.read(HREG_IRQ_STATUS, status, at);
+        psn_rtb_report::check_value(status[IRQ_W-1:0] & irq_cause, at > run.end_cycle ? irq_cause : 0,
+                                    $sformatf("IRQ_STATUS in cycle %0d, the run ending in %0d", at,
+                                              run.end_cycle));
+      end
+    end
+    if (run.end_known) begin
       wait_until(run.end_cycle + model.latency + 40);
       end_cycle = run.end_cycle;
     end else begin

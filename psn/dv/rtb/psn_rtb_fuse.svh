@@ -10,6 +10,8 @@ class psn_rtb_fuse;
   int unsigned max_latency = 6;
   bit hold_ack = 1'b1;
   int timeout_word = -1;
+  int stuck_word = -1;
+  int unsigned stuck_cycles = 0;
 
   // Latencies of each word, drawn at load so that the model can take them
   int unsigned ack_latency[BUFFER_WORDS];
@@ -96,7 +98,8 @@ class psn_rtb_fuse;
             psn_rtb_report::check(!vif.req, $sformatf(
                                   "fuse request of word %0d not dropped in the cycle after its acknowledge",
                                   read.addr));
-          if (!hold_ack) low_at = read.ack + 1;
+          if (int'(read.addr) == stuck_word) low_at = read.ack + stuck_cycles;
+          else if (!hold_ack) low_at = read.ack + 1;
           else if (low_at == 0 && !vif.req) low_at = probe.cycle + low_delay[read.addr] - 1;
           else if (low_at != 0 && vif.req)
             psn_rtb_report::error("fuse request raised again before the acknowledge fell");

@@ -285,8 +285,9 @@ class psn_rtb_model;
 
   // Fuse reads from the run's start. The array's latencies are its own draw: each
   // acknowledge comes ack_latency cycles after its request and falls low_delay cycles later.
+  // The acknowledge of timeout_word never comes, and that of stuck_word does not fall in time.
   function void predict_fuse(psn_rtb_prediction run, longint unsigned start, bit [31:0] image[$],
-                             int timeout_word, int unsigned timeout,
+                             int timeout_word, int stuck_word, int unsigned timeout,
                              int unsigned ack_latency[BUFFER_WORDS],
                              int unsigned low_delay[BUFFER_WORDS],
                              output psn_rtb_record_t records[$]);
@@ -295,6 +296,10 @@ class psn_rtb_model;
     run.error_code = check_image(image, records);
     if (timeout_word >= 0 && timeout_word < int'(words)) begin
       words = timeout_word + 1;
+      run.error_code = RERR_FUSE_TIMEOUT;
+    end
+    if (stuck_word >= 0 && stuck_word + 1 < int'(words)) begin
+      words = stuck_word + 1;
       run.error_code = RERR_FUSE_TIMEOUT;
     end
     for (int k = 0; k < int'(words); k++) begin
@@ -315,7 +320,9 @@ class psn_rtb_model;
     // Outcome
     run.end_known = run.error_code != RERR_NONE;
     run.sends = run.error_code == RERR_NONE;
-    if (run.error_code == RERR_FUSE_TIMEOUT) run.end_cycle = run.fuse_reads[$].request + timeout + 1;
+    if (run.error_code == RERR_FUSE_TIMEOUT && !run.fuse_reads[$].answered)
+      run.end_cycle = run.fuse_reads[$].request + timeout + 1;
+    else if (run.error_code == RERR_FUSE_TIMEOUT) run.end_cycle = run.fuse_reads[$].ack + timeout + 2;
     else if (run.error_code != RERR_NONE) run.end_cycle = run.fuse_reads[$].ack + 2;
     else run.enum_cycle = run.fuse_reads[$].ack + 4;
     if (run.error_code != RERR_NONE) records_applied = 0;

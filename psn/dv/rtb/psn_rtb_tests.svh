@@ -25,6 +25,9 @@ class psn_rtb_tests;
       "refuse_readback": refuse_command(RCMD_READBACK_BIT);
       "refuse_soft": refuse_command(RCMD_SOFT_BIT);
       "poweron_readback_soft": poweron_readback_soft();
+      "command_bits": command_bits();
+      "node_reset_readback": node_reset_readback();
+      "err_ack_stuck": err_ack_stuck();
       "unpaced": unpaced();
       "norepair": norepair();
       "node_missing": node_error(0, RERR_MISSING_NODE);
@@ -324,8 +327,8 @@ class psn_rtb_tests;
     // Chip reset inside the load of chain 1
     cells = env.model.cells[1];
     run = new();
-    env.model.predict_fuse(run, env.reset_end + env.max_latency + 1, image, -1, env.fuse_timeout,
-                           env.fuse.ack_latency, env.fuse.low_delay, first);
+    env.model.predict_fuse(run, env.reset_end + env.max_latency + 1, image, -1, -1,
+                           env.fuse_timeout, env.fuse.ack_latency, env.fuse.low_delay, first);
     env.model.predict_repair(run, run.enum_cycle, first, none);
     cut = run.shifts[1][0].cycle + $urandom_range(run.shifts[1].size() - 1, 1);
     env.wait_until(cut);
@@ -429,6 +432,68 @@ class psn_rtb_tests;
     env.repair(kind, image, 1'b0, -1, run);
 
     // The next run clears the refusal
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // Several command bits in one write: the first starts its run and the others are refused
+  task automatic command_bits();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    psn_rtb_run_e kind = psn_rtb_run_e'($urandom_range(1, 0));
+    quiet_start();
+    fuse_repair(records, 50);
+    env.set_results(40);
+    env.set_irq_enable(4'h4);
+    if (kind == RUN_FUSE) begin
+      env.command_extra = 3'($urandom_range(3, 1) << 1);
+      env.random_image(image, records, 50);
+    end else begin
+      env.command_extra = 3'b100;
+    end
+    psn_rtb_report::info($sformatf("%s with command bits 0x%0h", kind.name(),
+                                   env.command_extra | env.command_bit(kind)));
+    env.repair(kind, image, 1'b0, -1, run);
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A repair node reset in its chain's recirculating LOAD fails the readback with code 14 and
+  // leaves the buffer as it was
+  task automatic node_reset_readback();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] none[$];
+    int chain = $urandom_range(env.model.chains - 1, 0);
+    quiet_start();
+    fuse_repair(records, 50);
+    env.set_results(40);
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    env.set_results(30);
+    env.node_reset = '{chain, 0, 1'b0};
+    env.node_reset_low = $urandom_range(3, 1);
+    psn_rtb_report::info($sformatf("reset of chain %0d's node", chain));
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    if (run.error_code != RERR_NODE_RESET)
+      psn_rtb_report::setup_error("the node reset should fail the readback with code 14");
+    env.repair(RUN_READBACK, none, 1'b0, -1, run);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A fuse acknowledge that does not fall in time, then a good run
+  task automatic err_ack_stuck();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    quiet_start();
+    env.set_fuse_timeout($urandom_range(64, 16));
+    env.random_image(image, records, 50);
+    env.stuck_word = $urandom_range(image.size() - 2, 0);
+    psn_rtb_report::info($sformatf("acknowledge of fuse word %0d stays high", env.stuck_word));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_FUSE_TIMEOUT)
+      psn_rtb_report::setup_error("the held acknowledge should fail the run with code 7");
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask
