@@ -537,6 +537,13 @@ class psn_rtb_env;
     if (run.end_known) begin
       wait_until(run.end_cycle + model.latency + 40);
       end_cycle = run.end_cycle;
+
+      // A lost return makes the host flush from the cycle after the failure, and the flush
+      // lasts at least MAX_RING_LATENCY cycles
+      if (run.error_code == RERR_RETURN_LOST)
+        apb.expect_read(HREG_STATUS, 32'd1 << HSTAT_FLUSHING, 32'd1 << HSTAT_FLUSHING |
+                        32'd1 << HSTAT_REPAIR, "host STATUS after the lost return",
+                        end_cycle + 1 + $urandom_range(max_latency - 8, model.latency + 41));
     end else begin
       longint unsigned limit = kind == RUN_READBACK ? run.last_return_cycle + 600 :
           start + failure_bound + 2 * BUFFER_WORDS;
