@@ -27,7 +27,7 @@ class psn_rtb_env;
   bit [2:0] command_extra = '0;
   bit [2:0] refuse_bits = '0;
   int stuck_word = -1;
-  psn_rtb_node_reset_t node_reset = '{-1, 0, 1'b0};
+  psn_rtb_node_reset_t node_reset = '{-1, -1, 0, 1'b0};
   int unsigned node_reset_low = 1;
 
   // REPAIR_STATUS bit 2, set by a refused command until the next run starts
@@ -333,19 +333,19 @@ class psn_rtb_env;
     refused = 1'b1;
   endtask
 
-  // Cycle of the planned node reset inside its chain's LOAD, from a dry run of the model
+  // Cycle of the planned node reset inside the chain's LOAD, from a dry run of the model
   function void plan_node_reset(psn_rtb_run_e kind, longint unsigned enum_cycle,
                                 psn_rtb_record_t records[$]);
     psn_rtb_prediction dry = new();
-    psn_rtb_node_reset_t none = '{-1, 0, 1'b0};
+    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0};
     bit [MAX_CELLS-1:0] cells[2] = model.cells;
     bit [MAX_CELLS-1:0] latches[2] = model.latches;
     bit [31:0] buffer[BUFFER_WORDS] = model.buffer;
     int unsigned rb_count = model.rb_count;
     bit [31:0] rb_crc = model.rb_crc;
     int unsigned records_applied = model.records_applied;
-    int unsigned node = model.node_of_chain[node_reset.chain];
-    int port = model.repair_port(node);
+    int unsigned node = node_reset.node;
+    int port = model.repair_port(model.node_of_chain[node_reset.chain]);
     longint unsigned candidates[$];
     longint unsigned first;
     longint unsigned last;
@@ -365,8 +365,8 @@ class psn_rtb_env;
     first = dry.shifts[port][0].cycle;
     last = dry.shifts[port][$].cycle;
 
-    // Lost words: any cycle of the load. Otherwise a cycle in which no word is near the node
-    // or the stage after it, so that the ring loses nothing.
+    // Lost words: any cycle of the load. Otherwise a cycle in which no word is near the reset
+    // node or the stage after it, so that the ring loses nothing.
     for (longint unsigned cycle = first; cycle <= last; cycle++) begin
       bit quiet = 1'b1;
       if (!node_reset.words_lost)
@@ -453,15 +453,16 @@ class psn_rtb_env;
       end
 
       // The rest of the run, with the planned node reset
-      if (node_reset.chain >= 0) plan_node_reset(kind, run.enum_cycle, records);
+      if (node_reset.node >= 0) plan_node_reset(kind, run.enum_cycle, records);
       node_reset_now = node_reset;
       if (kind == RUN_READBACK) model.predict_readback(run, run.enum_cycle, node_reset_now);
       else model.predict_repair(run, run.enum_cycle, records, node_reset_now);
-      if (node_reset_now.chain >= 0) begin
-        int unsigned node = model.node_of_chain[node_reset_now.chain];
+      if (node_reset_now.node >= 0) begin
+        int unsigned node = node_reset_now.node;
         int unsigned low = node_reset_low;
-        psn_rtb_report::info($sformatf("reset of node %0d alone in cycles %0d to %0d", node,
-                                       node_reset_now.cycle, node_reset_now.cycle + low - 1));
+        psn_rtb_report::info($sformatf("reset of node %0d alone in cycles %0d to %0d, in the LOAD of chain %0d",
+                                       node, node_reset_now.cycle,
+                                       node_reset_now.cycle + low - 1, node_reset_now.chain));
         fork
           begin
             wait_until(node_reset_now.cycle);
@@ -497,7 +498,7 @@ class psn_rtb_env;
     refuse_bits = '0;
     stuck_word = -1;
     fuse.stuck_word = -1;
-    node_reset.chain = -1;
+    node_reset.node = -1;
   endtask
 
   // End of a run: REPAIR_STATUS around its end, the interrupt, o_repair_fail, and everything

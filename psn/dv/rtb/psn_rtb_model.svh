@@ -25,8 +25,9 @@ typedef struct {
   bit              answered;
 } psn_rtb_fuse_read_t;
 
-// Reset of one repair node alone, from cycle on, inside its chain's step
+// Reset of one node alone (-1 none) from cycle on, inside the LOAD of a chain
 typedef struct {
+  int              node;
   int              chain;
   longint unsigned cycle;
   bit              words_lost;
@@ -420,11 +421,19 @@ class psn_rtb_model;
     end
   endfunction
 
-  // CTRL READ after a chain's LOAD; 0 when the chain's node was reset and the run ends there
+  // Cut of a chain's shifts by a reset of its node, 0 for none
+  function longint unsigned reset_cut(int unsigned chain, psn_rtb_node_reset_t node_reset);
+    return node_reset.node == int'(node_of_chain[chain]) ? node_reset.cycle + 1 : 0;
+  endfunction
+
+  // CTRL READ after a chain's LOAD; 0 when the node was reset before the READ's slot reached
+  // it, and the run ends there
   function bit predict_ctrl_read(psn_rtb_prediction run, inout longint unsigned cycle,
                                  input int unsigned chain, input psn_rtb_node_reset_t node_reset);
-    frame32(run.words, cycle, header(FRAME_READ, node_of_chain[chain], NREG_CTRL), 32'd0);
-    if (node_reset.chain != int'(chain)) begin
+    int unsigned node = node_of_chain[chain];
+    longint unsigned slot_at_node = cycle + HDR_BITS / width + 2 * node;
+    frame32(run.words, cycle, header(FRAME_READ, node, NREG_CTRL), 32'd0);
+    if (node_reset.node != int'(node) || node_reset.cycle > slot_at_node) begin
       cycle = wait_return(run);
       return 1'b1;
     end
@@ -449,7 +458,7 @@ class psn_rtb_model;
     end
     for (int c = 0; c < int'(chains); c++) begin
       int unsigned node = node_of_chain[c];
-      longint unsigned cut = node_reset.chain == c ? node_reset.cycle + 1 : 0;
+      longint unsigned cut = reset_cut(c, node_reset);
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd3);
       predict_load(run, cycle, c, 1'b0, chain_image(c, records), cut);
       if (!predict_ctrl_read(run, cycle, c, node_reset)) begin
@@ -476,7 +485,7 @@ class psn_rtb_model;
     for (int c = 0; c < int'(chains); c++) begin
       int unsigned node = node_of_chain[c];
       int port = repair_port(node);
-      longint unsigned cut = node_reset.chain == c ? node_reset.cycle + 1 : 0;
+      longint unsigned cut = reset_cut(c, node_reset);
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_CTRL), 32'd3);
       frame32(run.words, cycle, header(FRAME_WRITE, node, NREG_RCMD), 32'd1);
       if (cut == 0 || run.words[$].cycle + 2 * node + 1 < cut) begin

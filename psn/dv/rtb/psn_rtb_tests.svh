@@ -27,6 +27,7 @@ class psn_rtb_tests;
       "poweron_readback_soft": poweron_readback_soft();
       "command_bits": command_bits();
       "node_reset_readback": node_reset_readback();
+      "node_reset_other": node_reset_other();
       "err_ack_stuck": err_ack_stuck();
       "unpaced": unpaced();
       "norepair": norepair();
@@ -308,7 +309,7 @@ class psn_rtb_tests;
     psn_rtb_record_t first[$];
     psn_rtb_record_t second[$];
     psn_rtb_prediction run;
-    psn_rtb_node_reset_t none = '{-1, 0, 1'b0};
+    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0};
     psn_rtb_word_t admitted[$];
     bit [31:0] image[$];
     bit [31:0] image_second[$];
@@ -355,7 +356,7 @@ class psn_rtb_tests;
 
     // Node 5 reset in its load long enough to lose a word: the CTRL READ never returns
     env.random_image(image_second, second, 70);
-    env.node_reset = '{1, 0, 1'b1};
+    env.node_reset = '{5, 1, 0, 1'b1};
     env.node_reset_low = env.width + 4;
     env.repair(RUN_FUSE, image_second, 1'b0, -1, run);
     if (run.error_code != RERR_RETURN_LOST)
@@ -375,9 +376,8 @@ class psn_rtb_tests;
     int chain = $urandom_range(env.model.chains - 1, 0);
     quiet_start();
     env.random_image(image, records, 80);
-    env.node_reset = '{chain, 0, 1'b0};
+    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0};
     env.node_reset_low = $urandom_range(3, 1);
-    psn_rtb_report::info($sformatf("reset of chain %0d's node", chain));
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
     if (run.error_code != RERR_NODE_RESET)
       psn_rtb_report::setup_error("the node reset should fail the run with code 14");
@@ -392,6 +392,26 @@ class psn_rtb_tests;
     end
 
     // Nothing was lost, so the next run needs no flush
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // Any other node reset alone in a chain's LOAD: a scan node or an earlier chain's node
+  // leaves the run as it is, and a later chain's node fails that chain's step with code 14
+  task automatic node_reset_other();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int chain = $urandom_range(env.model.chains - 1, 0);
+    int node;
+    quiet_start();
+    fuse_repair(records, 50);
+    do node = $urandom_range(env.model.node_count - 1, 0);
+    while (node == int'(env.model.node_of_chain[chain]));
+    env.random_image(image, records, 60);
+    env.node_reset = '{node, chain, 0, 1'b0};
+    env.node_reset_low = $urandom_range(3, 1);
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask
@@ -471,9 +491,8 @@ class psn_rtb_tests;
     env.set_results(40);
     env.repair(RUN_READBACK, none, 1'b0, -1, run);
     env.set_results(30);
-    env.node_reset = '{chain, 0, 1'b0};
+    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0};
     env.node_reset_low = $urandom_range(3, 1);
-    psn_rtb_report::info($sformatf("reset of chain %0d's node", chain));
     env.repair(RUN_READBACK, none, 1'b0, -1, run);
     if (run.error_code != RERR_NODE_RESET)
       psn_rtb_report::setup_error("the node reset should fail the readback with code 14");
