@@ -23,7 +23,7 @@ class psn_rtb_env;
   int unsigned failure_bound = 32;
 
   // Plans for the next run: more command bits in its own write, a command written while it
-  // runs, a fuse word whose acknowledge stays high, and a reset of one repair node
+  // runs, a fuse word whose acknowledge stays high, and a reset of one node
   bit [2:0] command_extra = '0;
   bit [2:0] refuse_bits = '0;
   int stuck_word = -1;
@@ -446,7 +446,10 @@ class psn_rtb_env;
         while (mon.ring.size() == 0 && probe.cycle < limit) step();
         psn_rtb_report::check(mon.ring.size() > 0, $sformatf("no ENUM on the ring by cycle %0d",
                                                              limit));
-        if (mon.ring.size() == 0) return;
+        if (mon.ring.size() == 0) begin
+          clear_plans();
+          return;
+        end
         run.enum_cycle = mon.ring[0].cycle;
         psn_rtb_report::info($sformatf("ENUM admitted %0d cycles after the command",
                                        run.enum_cycle - start));
@@ -491,15 +494,18 @@ class psn_rtb_env;
     end else if (kind == RUN_READBACK) begin
       apb.expect_read(HREG_RB_COUNT, model.rb_count, '1, "RB_COUNT");
       apb.expect_read(HREG_RB_CRC, model.rb_crc, '1, "RB_CRC");
-      if (model.rb_count > 0 || model.buffer[0] != 0) check_buffer(2 * model.rb_count + 3, "readback");
+      check_buffer(2 * model.rb_count + 3, "readback");
     end
+    clear_plans();
+  endtask
 
+  function void clear_plans();
     command_extra = '0;
     refuse_bits = '0;
     stuck_word = -1;
     fuse.stuck_word = -1;
     node_reset.node = -1;
-  endtask
+  endfunction
 
   // End of a run: REPAIR_STATUS around its end, the interrupt, o_repair_fail, and everything
   // the run sent and did
@@ -513,7 +519,9 @@ class psn_rtb_env;
     if (run.end_known && (!good && refused_run || $urandom_range(1, 0))) begin
       bit [31:0] status;
       longint unsigned at = run.end_cycle - longint'($urandom_range(1, 0));
-      if (probe.cycle + 2 < at) begin
+      if (probe.cycle + 2 >= at)
+        psn_rtb_report::setup_error($sformatf("REPAIR_STATUS read in cycle %0d is too late", at));
+      else begin
         apb.read(HREG_REPAIR_STATUS, status, at);
         if (at < run.end_cycle)
           psn_rtb_report::check_value(status[1:0], REPAIR_RUNNING, $sformatf(
@@ -528,7 +536,9 @@ class psn_rtb_env;
     end else if (run.end_known) begin
       bit [31:0] status;
       longint unsigned at = run.end_cycle + longint'($urandom_range(1, 0));
-      if (probe.cycle + 2 < at) begin
+      if (probe.cycle + 2 >= at)
+        psn_rtb_report::setup_error($sformatf("IRQ_STATUS read in cycle %0d is too late", at));
+      else begin
         apb.read(HREG_IRQ_STATUS, status, at);
         psn_rtb_report::check_value(status[IRQ_W-1:0] & irq_cause, at > run.end_cycle ? irq_cause : 0,
                                     $sformatf("IRQ_STATUS in cycle %0d, the run ending in %0d", at,
