@@ -436,12 +436,16 @@ class psn_rtb_tests;
     check_host_idle(SRC_PINS);
   endtask
 
-  // A command bit written while a run of a random kind is active
+  // A command bit written while a run is active. The run's kind follows the seed, so that
+  // three seeds cover the three kinds.
   task automatic refuse_command(int unsigned command);
     psn_rtb_record_t records[$];
     psn_rtb_prediction run;
     bit [31:0] image[$];
-    psn_rtb_run_e kind = psn_rtb_run_e'($urandom_range(2, 0));
+    int unsigned seed = 0;
+    psn_rtb_run_e kind;
+    void'($value$plusargs("SEED=%d", seed));
+    kind = psn_rtb_run_e'((seed + command) % 3);
     quiet_start();
     fuse_repair(records, 50);
     env.set_results(40);
