@@ -27,6 +27,11 @@ class psn_rtb_env;
   bit [2:0] command_extra = '0;
   bit [2:0] refuse_bits = '0;
   int stuck_word = -1;
+  int unsigned stuck_cycles = 0;
+
+  // Cycles from the command to the fall of a held acknowledge, at least 2 because the fuse
+  // array has already acted on the cycle in which the command write returns
+  int held_release = -1;
   psn_rtb_node_reset_t node_reset = '{-1, -1, 0, 1'b0};
   int unsigned node_reset_low = 1;
 
@@ -407,15 +412,17 @@ class psn_rtb_env;
       fuse.reads.delete();
       fuse.timeout_word = timeout_word;
       fuse.stuck_word = stuck_word;
-      fuse.stuck_cycles = fuse_timeout + 8;
+      fuse.stuck_cycles = stuck_cycles != 0 ? stuck_cycles : fuse_timeout + 8;
       apb.write(HREG_REPAIR_CMD, command_bit(kind) | 32'(command_extra), start);
+      if (held_release >= 0) fuse.release_at = start + held_release;
     end
     refused = command_extra != 0;
 
     // Course up to the ENUM
     if (kind == RUN_FUSE) begin
       model.predict_fuse(run, start, image, timeout_word, stuck_word, fuse_timeout,
-                         fuse.ack_latency, fuse.low_delay, records);
+                         fuse.ack_latency, fuse.low_delay, held_release >= 0 ?
+                         start + held_release : 0, records);
     end else if (kind == RUN_SOFT) begin
       model.buffer_image(soft_image);
       run.error_code = model.check_image(soft_image, records);
@@ -503,6 +510,8 @@ class psn_rtb_env;
     command_extra = '0;
     refuse_bits = '0;
     stuck_word = -1;
+    stuck_cycles = 0;
+    held_release = -1;
     fuse.stuck_word = -1;
     node_reset.node = -1;
   endfunction

@@ -12,6 +12,7 @@ class psn_rtb_fuse;
   int timeout_word = -1;
   int stuck_word = -1;
   int unsigned stuck_cycles = 0;
+  longint unsigned release_at = 0;
 
   // Latencies of each word, drawn at load so that the model can take them
   int unsigned ack_latency[BUFFER_WORDS];
@@ -50,6 +51,8 @@ class psn_rtb_fuse;
     psn_rtb_fuse_read_t read;
     int unsigned latency = 0;
     longint unsigned low_at = 0;
+    bit held = 1'b0;
+    int unsigned entry = 0;
     forever begin
       @(posedge vif.clk);
       #(DRIVE_DELAY);
@@ -87,7 +90,11 @@ class psn_rtb_fuse;
               vif.data = image[read.addr];
               read.ack = probe.cycle;
               read.answered = 1'b1;
+              read.ack_low = 0;
               low_at = 0;
+              held = int'(read.addr) == stuck_word;
+              entry = reads.size();
+              reads.push_back(read);
               state = ACK;
             end
           end
@@ -98,15 +105,16 @@ class psn_rtb_fuse;
             psn_rtb_report::check(!vif.req, $sformatf(
                                   "fuse request of word %0d not dropped in the cycle after its acknowledge",
                                   read.addr));
-          if (int'(read.addr) == stuck_word) low_at = read.ack + stuck_cycles;
+          if (held) low_at = release_at != 0 ? release_at : read.ack + stuck_cycles;
           else if (!hold_ack) low_at = read.ack + 1;
           else if (low_at == 0 && !vif.req) low_at = probe.cycle + low_delay[read.addr] - 1;
           else if (low_at != 0 && vif.req)
             psn_rtb_report::error("fuse request raised again before the acknowledge fell");
           if (low_at != 0 && probe.cycle == low_at) begin
             vif.ack = 1'b0;
-            read.ack_low = probe.cycle;
-            reads.push_back(read);
+            if (entry < reads.size() && reads[entry].request == read.request)
+              reads[entry].ack_low = probe.cycle;
+            if (held) release_at = 0;
             state = IDLE;
           end
         end

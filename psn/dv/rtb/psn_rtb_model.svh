@@ -287,13 +287,14 @@ class psn_rtb_model;
   // Fuse reads from the run's start. The array's latencies are its own draw: each
   // acknowledge comes ack_latency cycles after its request and falls low_delay cycles later.
   // The acknowledge of timeout_word never comes, and that of stuck_word does not fall in time.
+  // An acknowledge of the last run still high at the start falls in cycle held_low.
   function void predict_fuse(psn_rtb_prediction run, longint unsigned start, bit [31:0] image[$],
                              int timeout_word, int stuck_word, int unsigned timeout,
                              int unsigned ack_latency[BUFFER_WORDS],
-                             int unsigned low_delay[BUFFER_WORDS],
+                             int unsigned low_delay[BUFFER_WORDS], longint unsigned held_low,
                              output psn_rtb_record_t records[$]);
     int unsigned words = fuse_words(image);
-    longint unsigned request = start + 2;
+    longint unsigned request = held_low + 1 > start + 2 ? held_low + 1 : start + 2;
     run.error_code = check_image(image, records);
     if (timeout_word >= 0 && timeout_word < int'(words)) begin
       words = timeout_word + 1;

@@ -29,6 +29,7 @@ class psn_rtb_tests;
       "node_reset_readback": node_reset_readback();
       "node_reset_other": node_reset_other();
       "err_ack_stuck": err_ack_stuck();
+      "ack_held_last": ack_held_last();
       "unpaced": unpaced();
       "norepair": norepair();
       "node_missing": node_error(0, RERR_MISSING_NODE);
@@ -329,7 +330,7 @@ class psn_rtb_tests;
     cells = env.model.cells[1];
     run = new();
     env.model.predict_fuse(run, env.reset_end + env.max_latency + 1, image, -1, -1,
-                           env.fuse_timeout, env.fuse.ack_latency, env.fuse.low_delay, first);
+                           env.fuse_timeout, env.fuse.ack_latency, env.fuse.low_delay, 0, first);
     env.model.predict_repair(run, run.enum_cycle, first, none);
     cut = run.shifts[1][0].cycle + $urandom_range(run.shifts[1].size() - 1, 1);
     env.wait_until(cut);
@@ -518,6 +519,27 @@ class psn_rtb_tests;
     if (run.error_code != RERR_FUSE_TIMEOUT)
       psn_rtb_report::setup_error("the held acknowledge should fail the run with code 7");
     fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // The acknowledge of an image's last word still high when the next run starts: the run
+  // ends without it, and the next run's first request waits for it to fall
+  task automatic ack_held_last();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    bit [31:0] next_image[$];
+    quiet_start();
+    env.random_image(image, records, 50);
+    env.stuck_word = image.size() - 1;
+    env.stuck_cycles = 100_000;
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    psn_rtb_report::check(env.fuse.vif.ack, "acknowledge of the last word held after the run");
+    env.random_image(next_image, records, 50);
+    env.held_release = $urandom_range(12, 2);
+    psn_rtb_report::info($sformatf("held acknowledge falls %0d cycles after the next command",
+                                   env.held_release));
+    env.repair(RUN_FUSE, next_image, 1'b0, -1, run);
     check_host_idle(SRC_PINS);
   endtask
 
