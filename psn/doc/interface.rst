@@ -849,7 +849,8 @@ Checks and error codes
 A command written while a run is active is refused: the run goes on, ``REPAIR_ERR`` is raised
 and ``REPAIR_STATUS`` bit 2 is set until the next run starts. Of several command bits in one
 write, and of a command and the automatic start in one cycle, the automatic start comes first,
-then bits 0, 1 and 2. The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
+then bits 0, 1 and 2. The first of them starts its run and every other is refused, as if the
+run were already active, so software always learns that a command did not run. The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
 record in order (range, duplicate, order), then the node checks. On any failure of these
 checks no chain is loaded, so the repair latches keep their reset value.
 
