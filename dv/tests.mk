@@ -124,14 +124,22 @@ $(TB_BINARIES): $(BUILD)/tb_%/Vtb_top: $(TB_SOURCES)
 	  > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "tb_top build $* FAILED (build)"; exit 1; }
 
-# One top-level test: $(1) is the build, $(2) the name.seed
+# One top-level test: $(1) is the build, $(2) the name.seed. The model calls the demonstrator
+# oracle once per run, up to 16 times in a test, and each call used to load Python, numpy and
+# kyupy and the simulator again, which took more CPU time than the simulation. So an oracle
+# server runs beside the test and keeps them loaded, and each call hands it the request. The
+# server is waited for, so its CPU time counts with the test's.
 define run_top
 @build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
   seed=$${seed:-1}; run=$(BUILD)/tb_$$build/run/$$name.$$seed; \
   mkdir -p $$run; rm -f $$run/coverage.dat; \
-  cd $$run && $(CURDIR)/$(BUILD)/tb_$$build/Vtb_top +verilator+rand+reset+2 \
-  +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) \
+  cd $$run || exit 1; \
+  $(CURDIR)/$(PYTHON) $(CURDIR)/dv/demo/demo_oracle.py --serve $$PWD/oracle.sock > oracle.log 2>&1 & \
+  server=$$!; \
+  PL_DEMO_ORACLE_SERVER=$$PWD/oracle.sock $(CURDIR)/$(BUILD)/tb_$$build/Vtb_top \
+  +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) \
   +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST) > run.log 2>&1; rc=$$?; \
+  kill $$server 2>/dev/null; wait $$server; \
   tail -3 run.log; \
   if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then \
     echo "top $$name seed $$seed build $$build passed"; \

@@ -2,11 +2,91 @@
 """Expected scan-outs of the 16 demonstrator chains for one run, simulated on the pl_demo_logic netlist."""
 
 import argparse
+import io
+import json
 import os
-import pickle
+import signal
+import socket
 import sys
+import time
+import traceback
+from contextlib import redirect_stderr
 
-import numpy as np
+# Socket of the oracle server that a top-level run starts beside the simulation
+SERVER_VARIABLE = "PL_DEMO_ORACLE_SERVER"
+SERVER_WAIT = 10.0
+
+
+def build_parser():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", help="gate-level netlist of pl_demo_logic")
+    parser.add_argument("--in", dest="input", help="request file")
+    parser.add_argument("--out", help="response file")
+    parser.add_argument("--no-hold-latch", action="store_true", help="build without hold latches (latch = flop)")
+    parser.add_argument("--prepare", action="store_true",
+                        help="only parse the netlist and compile the simulator into the caches")
+    parser.add_argument("--serve", metavar="SOCKET",
+                        help="answer the requests of one run on this socket until stopped")
+    return parser
+
+
+def socket_address(path):
+    # A Unix socket path is limited to 107 bytes, so a long one is given relative to the folder
+    return os.path.relpath(path) if len(path) > 100 else path
+
+
+def forward(argv):
+    """Exit status of a request answered by the run's server, or None when there is no server."""
+    path = os.environ.get(SERVER_VARIABLE)
+    if not path:
+        return None
+    arguments = build_parser().parse_args(argv)
+    if arguments.prepare or arguments.serve:
+        return None
+    request = {
+        "netlist": arguments.netlist and os.path.abspath(arguments.netlist),
+        "input": arguments.input and os.path.abspath(arguments.input),
+        "out": arguments.out and os.path.abspath(arguments.out),
+        "no_hold_latch": arguments.no_hold_latch,
+    }
+
+    # The server is started together with the simulation and may still be binding its socket
+    deadline = time.monotonic() + SERVER_WAIT
+    connection = socket.socket(socket.AF_UNIX, socket.SOCK_STREAM)
+    while True:
+        try:
+            connection.connect(socket_address(path))
+            break
+        except (FileNotFoundError, ConnectionRefusedError):
+            if time.monotonic() > deadline:
+                print(f"demo_oracle: no server at {path}, running alone", file=sys.stderr)
+                connection.close()
+                return None
+            time.sleep(0.02)
+
+    with connection:
+        connection.sendall(json.dumps(request).encode())
+        connection.shutdown(socket.SHUT_WR)
+        reply = b"".join(iter(lambda: connection.recv(65536), b""))
+    try:
+        answer = json.loads(reply)
+        status, text = int(answer["status"]), str(answer["stderr"])
+    except (ValueError, KeyError, TypeError):
+        print(f"demo_oracle: server at {path} gave no answer", file=sys.stderr)
+        return 1
+    sys.stderr.write(text)
+    return status
+
+
+# A request handed to the server must not import numpy and kyupy, which take over a second
+if __name__ == "__main__":
+    forwarded = forward(sys.argv[1:])
+    if forwarded is not None:
+        sys.exit(forwarded)
+
+import pickle  # noqa: E402
+
+import numpy as np  # noqa: E402
 
 CHAINS = 16
 CHAIN_LEN = 250
@@ -86,6 +166,7 @@ class Netlist:
         self.logic = logic
         self.sim, self.state_in, self.state_out, self.reset, self.sources = self._cached(
             path, ".sim.pkl", lambda: self._build(self._load(path), logic_sim))
+        self.stamp = Netlist._stamp(path)
 
         self.to_mv = np.array([logic.ZERO, logic.ONE, logic.UNKNOWN], dtype=np.uint8)
         self.from_mv = np.full(256, X, dtype=np.uint8)
@@ -105,13 +186,21 @@ class Netlist:
             return np.array([position[entry] for entry in names])
 
         sources = np.concatenate([ports("i_sram_rd_data", 32), ports("i_async_in", 1)])
+
+        # The simulator keeps the circuit only for its set-up. Unpickling the circuit took a
+        # third of a request's start-up time, so it is left out of the cache.
+        sim.circuit = None
         return sim, ports("i_state", CELLS), ports("o_state_nxt", CELLS), ports("i_rst_n", 1), sources
+
+    @staticmethod
+    def _stamp(path):
+        stamp = os.stat(path)
+        return (os.path.abspath(path), stamp.st_size, stamp.st_mtime_ns)
 
     @staticmethod
     def _cached(path, suffix, build):
         """The object that build() makes from the netlist, kept in a pickle beside it."""
-        stamp = os.stat(path)
-        key = (os.path.abspath(path), stamp.st_size, stamp.st_mtime_ns)
+        key = Netlist._stamp(path)
         cache = path + suffix
         try:
             with open(cache, "rb") as handle:
@@ -222,9 +311,9 @@ class Partition:
         return scan_out
 
 
-def run(arguments):
+def run(arguments, netlist):
     cycles = parse_request(arguments.input)
-    partition = Partition(Netlist(arguments.netlist), not arguments.no_hold_latch)
+    partition = Partition(netlist, not arguments.no_hold_latch)
     lines = []
     # Request line numbers count from the 'init x' line
     for number, (hold_update, capture, shift, scan_in) in enumerate(cycles, 2):
@@ -241,26 +330,20 @@ def run(arguments):
           f"{len(lines) - 1} unload slices, {partition.unknown_outputs} unknown scan-out bits", file=sys.stderr)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", required=True, help="gate-level netlist of pl_demo_logic")
-    parser.add_argument("--in", dest="input", help="request file")
-    parser.add_argument("--out", help="response file")
-    parser.add_argument("--no-hold-latch", action="store_true", help="build without hold latches (latch = flop)")
-    parser.add_argument("--prepare", action="store_true",
-                        help="only parse the netlist and compile the simulator into the caches")
-    arguments = parser.parse_args()
-
+def answer(arguments, netlists):
+    """Exit status of one request. A server keeps its netlist in netlists from one request to the next."""
     try:
-        if arguments.prepare:
-            netlist = Netlist(arguments.netlist)
-            netlist.evaluate(np.full(CELLS, X, dtype=np.uint8), np.full(CELLS, X, dtype=np.uint8))
-            return 0
+        if not arguments.netlist:
+            raise OracleError("--netlist is required")
         if not arguments.input or not arguments.out:
             raise OracleError("--in and --out are required")
         if os.path.exists(arguments.out):
             os.remove(arguments.out)
-        run(arguments)
+        netlist = netlists.get(arguments.netlist)
+        stale = netlist is None or not os.path.isfile(arguments.netlist)
+        if stale or netlist.stamp != Netlist._stamp(arguments.netlist):
+            netlist = netlists[arguments.netlist] = Netlist(arguments.netlist)
+        run(arguments, netlist)
     except OracleError as error:
         print(f"demo_oracle: error: {error}", file=sys.stderr)
         return EXIT_USAGE
@@ -268,6 +351,62 @@ def main():
         print(f"demo_oracle: X rule violation: {error}", file=sys.stderr)
         return EXIT_X_RULE
     return 0
+
+
+def serve(path):
+    """Answers requests until SIGTERM or until the shell that started the server is gone."""
+    parent = os.getppid()
+    netlists = {}
+    if os.path.exists(path):
+        os.remove(path)
+    listener = socket.socket(socket.AF_UNIX, socket.SOCK_STREAM)
+    listener.bind(socket_address(path))
+    listener.listen(1)
+    listener.settimeout(1.0)
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(0))
+
+    try:
+        while os.getppid() == parent:
+            try:
+                connection, _ = listener.accept()
+            except socket.timeout:
+                continue
+            with connection:
+                connection.settimeout(None)
+                request = json.loads(b"".join(iter(lambda: connection.recv(65536), b"")))
+                arguments = argparse.Namespace(**request)
+                text = io.StringIO()
+                with redirect_stderr(text):
+                    try:
+                        status = answer(arguments, netlists)
+                    except Exception:
+                        traceback.print_exc()
+                        status = 1
+                connection.sendall(json.dumps({"status": status, "stderr": text.getvalue()}).encode())
+    finally:
+        listener.close()
+        if os.path.exists(path):
+            os.remove(path)
+    return 0
+
+
+def main():
+    arguments = build_parser().parse_args()
+
+    if arguments.serve:
+        return serve(os.path.abspath(arguments.serve))
+    if arguments.prepare:
+        if not arguments.netlist:
+            print("demo_oracle: error: --netlist is required", file=sys.stderr)
+            return EXIT_USAGE
+        try:
+            netlist = Netlist(arguments.netlist)
+        except OracleError as error:
+            print(f"demo_oracle: error: {error}", file=sys.stderr)
+            return EXIT_USAGE
+        netlist.evaluate(np.full(CELLS, X, dtype=np.uint8), np.full(CELLS, X, dtype=np.uint8))
+        return 0
+    return answer(arguments, {})
 
 
 if __name__ == "__main__":
