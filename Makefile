@@ -70,6 +70,12 @@ TB_FLAGS := --output-split-cfuncs 1000
 # cache.
 UNIT_FLAGS := $(VERILATOR_SIM_FLAGS) --output-groups 0 -MAKEFLAGS OPT_FAST=$(UNIT_OPT)
 
+# A unit test's build also counts line coverage, so that make coverage takes its unit runs from
+# make test as it takes the top-level runs. It used to build and run every unit test a second
+# time. Mutant runs leave the counters out, since nothing reads their coverage.
+UNIT_COVERAGE ?= 1
+UNIT_COV_FLAGS = $(if $(filter 1,$(UNIT_COVERAGE)),$(COV_FLAGS))
+
 # Jobs that lint, elab and test run side by side. A Verilator build inside them takes its compile
 # jobs from the same pool, and JOBS only counts for a build made on its own.
 TEST_JOBS ?= 4
@@ -182,11 +188,11 @@ elab-build-%:
 # the job slots of make -j to Verilator's own make. Note that make -n still runs such a line.
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	+@$(VERILATOR) $(UNIT_FLAGS) --top-module tb_$* -f dv/unit/$*/files.f \
+	+@$(VERILATOR) $(UNIT_FLAGS) $(UNIT_COV_FLAGS) --top-module tb_$* -f dv/unit/$*/files.f \
 	  -Mdir $(BUILD)/unit/$* -o Vtb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; echo "unit $* FAILED (build)"; exit 1; }
-	@cd $(BUILD)/unit/$* && ./Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) \
-	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
+	@cd $(BUILD)/unit/$* && rm -f coverage.dat && ./Vtb_$* +verilator+rand+reset+2 \
+	  +verilator+seed+1 $(UNIT_ARGS) > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "unit $* passed"; \
 	  else echo "unit $* FAILED (exit $$rc)"; exit 1; fi
 
@@ -220,6 +226,7 @@ mutants:
 	  done >> $(RESULTS_DIR)/mutants.txt
 	$(call summarize,$(RESULTS_DIR)/mutants.txt,$(MUTANT_CHECKS),mutants)
 
+mutants-run: export UNIT_COVERAGE := 0
 mutants-run:
 	+scripts/run_mutants.sh -w $(MUTANT_WORK) -j $(MUTANT_JOBS) $(MUTANT_UNITS)
 

@@ -20,28 +20,23 @@ COV_RESULTS := $(BUILD)/results/coverage.txt
 COV_FLAGS := --coverage-line
 COV_TB := $(BUILD)/tb_111/Vtb_top
 COV_TB_FLAGS := $(COV_FLAGS) --coverage-user dv/tb/pl_tb_coverage.sv
-COV_UNIT_BINS := $(foreach unit,$(COV_UNIT_TESTS),$(COV_DIR)/unit/$(unit)/Vtb_$(unit))
 COV_UNIT_SOURCES := $(wildcard dv/unit/*/* dv/model/* dv/demo/*.sv dv/demo/files.f dv/formal/*.sv)
 COV_PLUSARGS = +ROOT=$(CURDIR) +PYTHON=$(CURDIR)/$(PYTHON) +NETLIST=$(CURDIR)/$(DEMO_NETLIST)
 COV_CHECKS := coverage_lines coverage_branches coverage_points
 
 .PHONY: coverage coverage-runs coverage-report
 
-$(COV_UNIT_BINS): $(COV_DIR)/unit/%: $(RTL_SV) $(COV_UNIT_SOURCES)
-	@mkdir -p $(dir $@)
-	+@unit=$(notdir $(patsubst %/,%,$(dir $@))); \
-	  $(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT) $(COV_FLAGS) \
-	  --top-module tb_$$unit -f dv/unit/$$unit/files.f -Mdir $(dir $@) -o Vtb_$$unit \
-	  > $(dir $@)build.log 2>&1 \
-	  || { tail -40 $(dir $@)build.log; echo "coverage unit $$unit FAILED (build)"; exit 1; }
-
-# One run of a unit or top-level test; its data file is written only when the simulation ends
-$(foreach unit,$(COV_UNIT_TESTS),$(eval cov-unit-$(unit): $(COV_DIR)/unit/$(unit)/Vtb_$(unit)))
-
+# A unit run is taken from make test when its data file is newer than every source and its log
+# says it passed. Any other run is made again here, with its build.
 cov-unit-%: $(DEMO_NETLIST) $(VENV)/.stamp
-	@cd $(COV_DIR)/unit/$* && ./Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(COV_PLUSARGS) \
-	  +verilator+coverage+file+$(CURDIR)/$(COV_DATA)/unit-$*.dat > run.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "pass coverage-unit-$*"; \
+	@run=$(BUILD)/unit/$*; stale=; \
+	  for source in $(RTL_SV) $(COV_UNIT_SOURCES); do \
+	    [ $$source -nt $$run/coverage.dat ] && { stale=1; break; }; \
+	  done; \
+	  if [ -n "$$stale" ] || ! grep -qs '^TEST PASSED' $$run/run.log; then \
+	    $(MAKE) --no-print-directory unit-$* UNIT_COVERAGE=1 > /dev/null 2>&1; fi; \
+	  if [ -s $$run/coverage.dat ] && grep -qs '^TEST PASSED' $$run/run.log; then \
+	    cp $$run/coverage.dat $(COV_DATA)/unit-$*.dat && echo "pass coverage-unit-$*"; \
 	  else echo "fail coverage-unit-$*"; fi | tee -a $(CURDIR)/$(COV_RUNS)
 
 # A top-level run is taken from make test when its data file is newer than the testbench and its

@@ -23,7 +23,8 @@ TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 mode_random.1 mo
 # coverage data file. make coverage takes its 21 top-level runs from here and repeats one only when
 # its data file is missing, did not pass or is older than the testbench. This moved the coverage
 # runs out of make coverage, which used to compile the same build options a second time and run
-# those tests again.
+# those tests again. The unit tests count line coverage for the same reason, and make coverage
+# takes their runs when they are newer than every source.
 
 # Every other build runs the tests that show what differs in it. The tests that no build option
 # touches (TDR, resets under traffic, busy requests, overhead and the like) run on the default
