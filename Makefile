@@ -68,11 +68,17 @@ TB_FLAGS := --output-split-cfuncs 1000
 # Verilator merges its C++ into one file per build job. A unit build keeps the files apart, so
 # that a mutant recompiles only the file its change lands in and takes the rest from the compiler
 # cache.
-UNIT_FLAGS := $(VERILATOR_SIM_FLAGS) --output-groups 0 -MAKEFLAGS OPT_FAST=$(UNIT_OPT)
+#
+# Verilator unrolls a loop body of up to 30,000 statements by default, and unrolling the sequencer
+# testbench's loops took two thirds of its Verilator time and a third more C++. A mutant run spends
+# more time in Verilator than in the compiler, so unit builds keep the larger loops rolled.
+UNIT_FLAGS := $(VERILATOR_SIM_FLAGS) --output-groups 0 --unroll-stmts 1000 \
+  -MAKEFLAGS OPT_FAST=$(UNIT_OPT)
 
 # A unit test's build also counts line coverage, so that make coverage takes its unit runs from
 # make test as it takes the top-level runs. It used to build and run every unit test a second
-# time. Mutant runs leave the counters out, since nothing reads their coverage.
+# time. Mutant runs keep the counters too, so that their builds find make test's objects in the
+# compiler cache.
 UNIT_COVERAGE ?= 1
 UNIT_COV_FLAGS = $(if $(filter 1,$(UNIT_COVERAGE)),$(COV_FLAGS))
 
@@ -226,7 +232,6 @@ mutants:
 	  done >> $(RESULTS_DIR)/mutants.txt
 	$(call summarize,$(RESULTS_DIR)/mutants.txt,$(MUTANT_CHECKS),mutants)
 
-mutants-run: export UNIT_COVERAGE := 0
 mutants-run:
 	+scripts/run_mutants.sh -w $(MUTANT_WORK) -j $(MUTANT_JOBS) $(MUTANT_UNITS)
 
