@@ -82,6 +82,13 @@ psn-unit-%:
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' run.log; then echo "psn unit $* passed"; \
 	  else echo "psn unit $* FAILED (exit $$rc)"; exit 1; fi
 
+# Inside psn-test every testbench is built first, and the tests then run with PSN_TB_PREBUILT set
+# and never build. Each test runs in a make of its own, and tests that rebuilt a shared testbench
+# would all compile into its folder at once. Their compilers then overwrite each other's
+# precompiled header while the compiler cache stores it, and the cache hands the truncated header
+# to every later build of the same sources.
+psn_tb_dep = $(if $(PSN_TB_PREBUILT),,$(1))
+
 # Ring testbench of one build, in $(PSN_BUILD)/tb_<build>; the test lists are in
 # psn/dv/tb/tests.mk
 PSN_TB_SOURCES = $(PSN_RTL_SV) $(wildcard $(PSN_DIR)/dv/tb/*.sv $(PSN_DIR)/dv/tb/*.svh \
@@ -97,6 +104,8 @@ $(PSN_BUILD)/tb_%/Vpsn_tb_top: $(PSN_TB_SOURCES)
 define psn_run_top
 @build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
   seed=$${seed:-1}; run=$(PSN_BUILD)/tb_$$build/run/$$name.$$seed; mkdir -p $$run; \
+  [ -x $(PSN_BUILD)/tb_$$build/Vpsn_tb_top ] \
+    || { echo "psn top $$name seed $$seed build $$build FAILED (no testbench build)"; exit 1; }; \
   cd $$run && $(CURDIR)/$(PSN_BUILD)/tb_$$build/Vpsn_tb_top +verilator+rand+reset+2 \
   +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) > run.log 2>&1; rc=$$?; \
   tail -3 run.log; \
@@ -106,7 +115,7 @@ define psn_run_top
 endef
 
 define psn_top_rules
-psn-top-$(1)-%: $(PSN_BUILD)/tb_$(1)/Vpsn_tb_top
+psn-top-$(1)-%: $(call psn_tb_dep,$(PSN_BUILD)/tb_$(1)/Vpsn_tb_top)
 	$$(call psn_run_top,$(1),$$*)
 endef
 $(foreach build,$(PSN_BUILDS),$(eval $(call psn_top_rules,$(build))))
@@ -125,6 +134,8 @@ $(PSN_BUILD)/rtb_%/Vpsn_rtb_top: $(PSN_RTB_SOURCES)
 define psn_run_rtop
 @build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
   seed=$${seed:-1}; run=$(PSN_BUILD)/rtb_$$build/run/$$name.$$seed; mkdir -p $$run; \
+  [ -x $(PSN_BUILD)/rtb_$$build/Vpsn_rtb_top ] \
+    || { echo "psn rtop $$name seed $$seed build $$build FAILED (no testbench build)"; exit 1; }; \
   cd $$run && $(CURDIR)/$(PSN_BUILD)/rtb_$$build/Vpsn_rtb_top +verilator+rand+reset+2 \
   +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) > run.log 2>&1; rc=$$?; \
   tail -3 run.log; \
@@ -134,7 +145,7 @@ define psn_run_rtop
 endef
 
 define psn_rtop_rules
-psn-rtop-$(1)-%: $(PSN_BUILD)/rtb_$(1)/Vpsn_rtb_top
+psn-rtop-$(1)-%: $(call psn_tb_dep,$(PSN_BUILD)/rtb_$(1)/Vpsn_rtb_top)
 	$$(call psn_run_rtop,$(1),$$*)
 endef
 $(foreach build,$(PSN_BUILDS),$(eval $(call psn_rtop_rules,$(build))))
@@ -156,7 +167,7 @@ psn-test:
 	  $(if $(PSN_TOP_TESTS_$(build)),$(PSN_BUILD)/tb_$(build)/Vpsn_tb_top) \
 	  $(if $(PSN_RTOP_TESTS_$(build)),$(PSN_BUILD)/rtb_$(build)/Vpsn_rtb_top)) \
 	  $(PSN_EXTRA_TB_BINARIES) || true
-	@$(MAKE) $(PARALLEL) -k $(addprefix record-,$(PSN_TEST_CHECKS)) || true
+	@$(MAKE) $(PARALLEL) -k PSN_TB_PREBUILT=1 $(addprefix record-,$(PSN_TEST_CHECKS)) || true
 	$(call summarize,$(RESULTS_DIR)/psn-test.txt,$(PSN_TEST_CHECKS),psn-test)
 
 record-psn-unit-%:

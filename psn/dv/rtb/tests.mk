@@ -31,7 +31,7 @@ $(PSN_RTB_WIDE)/Vpsn_rtb_top: $(PSN_RTB_SOURCES) $(PSN_DIR)/dv/rtb/wide_ring.map
 	  || { tail -40 $(@D)/build.log; echo "psn rtb build w16r1_wide FAILED (build)"; exit 1; }
 
 define psn_rtop_wide_rule
-psn-rtop-w16r1-$(1): $(PSN_RTB_WIDE)/Vpsn_rtb_top
+psn-rtop-w16r1-$(1): $(call psn_tb_dep,$(PSN_RTB_WIDE)/Vpsn_rtb_top)
 	$$(call psn_run_rtop,w16r1_wide,$(1))
 endef
 $(foreach test,$(PSN_RTOP_WIDE_TESTS),$(eval $(call psn_rtop_wide_rule,$(test))))
