@@ -7,6 +7,22 @@
 # make psn-unit-NAME  one unit test (psn/dv/unit/NAME)
 # make psn-top-BUILD-NAME.SEED   one ring test on build BUILD (for example w16r1)
 
+# CPU time (user and system) of each target, measured one after the other on a clean build folder
+# with an empty compiler cache and two jobs (TEST_JOBS, MUTANT_JOBS, FORMAL_JOBS), on an 8-core
+# machine that other jobs shared.
+#   target       core-minutes
+#   psn-lint      0.2
+#   psn-elab      3.9
+#   psn-test     27.7 (33.4 with the testbenches at -Og)
+#   psn-mutants  27.5
+#   psn-formal    4.3
+# That is 63.6 core-minutes against the 30 planned for the scan network. Nearly all of psn-test
+# and psn-mutants is C++ compilation. The repair controller's unit test takes 7.3 of them per
+# build, and half of that is one source file, because Verilator inlines every call of the test's
+# functions with their 4096-bit arguments into one initial block of about 59,000 lines. A mutant
+# recompiles most of its unit test even with a warm compiler cache, because every file includes
+# the precompiled header and the mutation changes it.
+
 PSN_DIR := psn
 PSN_BUILD := $(BUILD)/psn
 PSN_F := $(PSN_DIR)/rtl/psn.f
@@ -83,11 +99,17 @@ psn-unit-%:
 	  else echo "psn unit $* FAILED (exit $$rc)"; exit 1; fi
 
 # Inside psn-test every testbench is built first, and the tests then run with PSN_TB_PREBUILT set
-# and never build. Each test runs in a make of its own, and tests that rebuilt a shared testbench
+# and never build. A testbench build removes its old binary first, so that a test never runs one
+# whose build failed. Each test runs in a make of its own, and tests that rebuilt a shared testbench
 # would all compile into its folder at once. Their compilers then overwrite each other's
 # precompiled header while the compiler cache stores it, and the cache hands the truncated header
 # to every later build of the same sources.
 psn_tb_dep = $(if $(PSN_TB_PREBUILT),,$(1))
+
+# C++ optimisation of the fast code of the ring and repair testbenches. All their tests together
+# simulate for under a minute, while a ring testbench compiles its fast code in about 40% less CPU
+# time at -O0 than at -Og, which makes its tests about three times slower.
+PSN_TB_OPT ?= -O0
 
 # Ring testbench of one build, in $(PSN_BUILD)/tb_<build>; the test lists are in
 # psn/dv/tb/tests.mk
@@ -95,8 +117,8 @@ PSN_TB_SOURCES = $(PSN_RTL_SV) $(wildcard $(PSN_DIR)/dv/tb/*.sv $(PSN_DIR)/dv/tb
   $(PSN_DIR)/dv/tb/files.f $(PSN_DIR)/dv/model/*.sv $(PSN_DIR)/dv/model/*.svh)
 
 $(PSN_BUILD)/tb_%/Vpsn_tb_top: $(PSN_TB_SOURCES)
-	@mkdir -p $(@D)
-	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	@mkdir -p $(@D); rm -f $@
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(PSN_TB_OPT) \
 	  --top-module psn_tb_top -f $(PSN_DIR)/dv/tb/files.f $(call psn_params,$*) -Mdir $(@D) \
 	  -o Vpsn_tb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "psn tb build $* FAILED (build)"; exit 1; }
@@ -125,8 +147,8 @@ PSN_RTB_SOURCES = $(PSN_RTL_SV) $(wildcard $(PSN_DIR)/dv/rtb/*.sv $(PSN_DIR)/dv/
   $(PSN_DIR)/dv/rtb/files.f)
 
 $(PSN_BUILD)/rtb_%/Vpsn_rtb_top: $(PSN_RTB_SOURCES)
-	@mkdir -p $(@D)
-	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	@mkdir -p $(@D); rm -f $@
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(PSN_TB_OPT) \
 	  --top-module psn_rtb_top -f $(PSN_DIR)/dv/rtb/files.f $(call psn_params,$*) -Mdir $(@D) \
 	  -o Vpsn_rtb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "psn rtb build $* FAILED (build)"; exit 1; }

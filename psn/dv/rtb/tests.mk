@@ -19,7 +19,7 @@ PSN_EXTRA_TB_BINARIES += $(PSN_RTB_WIDE)/Vpsn_rtb_top
 
 $(PSN_RTB_WIDE)/Vpsn_rtb_top: $(PSN_RTB_SOURCES) $(PSN_DIR)/dv/rtb/wide_ring.map \
   $(PSN_DIR)/scripts/gen_repair_map.py
-	@mkdir -p $(@D)
+	@mkdir -p $(@D); rm -f $@
 	@$(PYTHON_HOST) $(PSN_DIR)/scripts/gen_repair_map.py $(PSN_DIR)/dv/rtb/wide_ring.map \
 	  $(@D)/psn_repair_map_pkg.sv
 	@sed 's#^$(PSN_DIR)/rtl/pkg/psn_repair_map_pkg.sv#$(@D)/psn_repair_map_pkg.sv#' $(PSN_F) \
