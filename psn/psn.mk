@@ -7,6 +7,22 @@
 # make psn-unit-NAME  one unit test (psn/dv/unit/NAME)
 # make psn-top-BUILD-NAME.SEED   one ring test on build BUILD (for example w16r1)
 
+# CPU time (user and system) of each target, measured one after the other on a clean build folder
+# with an empty compiler cache and two jobs (TEST_JOBS, MUTANT_JOBS, FORMAL_JOBS), on an 8-core
+# machine that other jobs shared.
+#   target       core-minutes
+#   psn-lint      0.2
+#   psn-elab      3.9
+#   psn-test     27.7 (33.4 with the testbenches at -Og)
+#   psn-mutants  27.5
+#   psn-formal    4.3
+# That is 63.6 core-minutes against the 30 planned for the scan network. Nearly all of psn-test
+# and psn-mutants is C++ compilation. The repair controller's unit test takes 7.3 of them per
+# build, and half of that is one source file, because Verilator inlines every call of the test's
+# functions with their 4096-bit arguments into one initial block of about 59,000 lines. A mutant
+# recompiles most of its unit test even with a warm compiler cache, because every file includes
+# the precompiled header and the mutation changes it.
+
 PSN_DIR := psn
 PSN_BUILD := $(BUILD)/psn
 PSN_F := $(PSN_DIR)/rtl/psn.f
@@ -94,14 +110,27 @@ psn-unit-repair_ctrl: psn-unit-repair_ctrl-w16 psn-unit-repair_ctrl-w32
 psn-unit-repair_ctrl-w%:
 	$(call psn_unit_run,repair_ctrl,$(PSN_BUILD)/unit/repair_ctrl_w$*,-GW=$*)
 
+# Inside psn-test every testbench is built first, and the tests then run with PSN_TB_PREBUILT set
+# and never build. A testbench build removes its old binary first, so that a test never runs one
+# whose build failed. Each test runs in a make of its own, and tests that rebuilt a shared testbench
+# would all compile into its folder at once. Their compilers then overwrite each other's
+# precompiled header while the compiler cache stores it, and the cache hands the truncated header
+# to every later build of the same sources.
+psn_tb_dep = $(if $(PSN_TB_PREBUILT),,$(1))
+
+# C++ optimisation of the fast code of the ring and repair testbenches. All their tests together
+# simulate for under a minute, while a ring testbench compiles its fast code in about 40% less CPU
+# time at -O0 than at -Og, which makes its tests about three times slower.
+PSN_TB_OPT ?= -O0
+
 # Ring testbench of one build, in $(PSN_BUILD)/tb_<build>; the test lists are in
 # psn/dv/tb/tests.mk
 PSN_TB_SOURCES = $(PSN_RTL_SV) $(wildcard $(PSN_DIR)/dv/tb/*.sv $(PSN_DIR)/dv/tb/*.svh \
   $(PSN_DIR)/dv/tb/files.f $(PSN_DIR)/dv/model/*.sv $(PSN_DIR)/dv/model/*.svh)
 
 $(PSN_BUILD)/tb_%/Vpsn_tb_top: $(PSN_TB_SOURCES)
-	@mkdir -p $(@D)
-	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	@mkdir -p $(@D); rm -f $@
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(PSN_TB_OPT) \
 	  --top-module psn_tb_top -f $(PSN_DIR)/dv/tb/files.f $(call psn_params,$*) -Mdir $(@D) \
 	  -o Vpsn_tb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "psn tb build $* FAILED (build)"; exit 1; }
@@ -109,6 +138,8 @@ $(PSN_BUILD)/tb_%/Vpsn_tb_top: $(PSN_TB_SOURCES)
 define psn_run_top
 @build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
   seed=$${seed:-1}; run=$(PSN_BUILD)/tb_$$build/run/$$name.$$seed; mkdir -p $$run; \
+  [ -x $(PSN_BUILD)/tb_$$build/Vpsn_tb_top ] \
+    || { echo "psn top $$name seed $$seed build $$build FAILED (no testbench build)"; exit 1; }; \
   cd $$run && $(CURDIR)/$(PSN_BUILD)/tb_$$build/Vpsn_tb_top +verilator+rand+reset+2 \
   +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) > run.log 2>&1; rc=$$?; \
   tail -3 run.log; \
@@ -118,7 +149,7 @@ define psn_run_top
 endef
 
 define psn_top_rules
-psn-top-$(1)-%: $(PSN_BUILD)/tb_$(1)/Vpsn_tb_top
+psn-top-$(1)-%: $(call psn_tb_dep,$(PSN_BUILD)/tb_$(1)/Vpsn_tb_top)
 	$$(call psn_run_top,$(1),$$*)
 endef
 $(foreach build,$(PSN_BUILDS),$(eval $(call psn_top_rules,$(build))))
@@ -128,8 +159,8 @@ PSN_RTB_SOURCES = $(PSN_RTL_SV) $(wildcard $(PSN_DIR)/dv/rtb/*.sv $(PSN_DIR)/dv/
   $(PSN_DIR)/dv/rtb/files.f)
 
 $(PSN_BUILD)/rtb_%/Vpsn_rtb_top: $(PSN_RTB_SOURCES)
-	@mkdir -p $(@D)
-	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TB_OPT) \
+	@mkdir -p $(@D); rm -f $@
+	+@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(PSN_TB_OPT) \
 	  --top-module psn_rtb_top -f $(PSN_DIR)/dv/rtb/files.f $(call psn_params,$*) -Mdir $(@D) \
 	  -o Vpsn_rtb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "psn rtb build $* FAILED (build)"; exit 1; }
@@ -137,6 +168,8 @@ $(PSN_BUILD)/rtb_%/Vpsn_rtb_top: $(PSN_RTB_SOURCES)
 define psn_run_rtop
 @build=$(1); name=$(word 1,$(subst ., ,$(2))); seed=$(word 2,$(subst ., ,$(2))); \
   seed=$${seed:-1}; run=$(PSN_BUILD)/rtb_$$build/run/$$name.$$seed; mkdir -p $$run; \
+  [ -x $(PSN_BUILD)/rtb_$$build/Vpsn_rtb_top ] \
+    || { echo "psn rtop $$name seed $$seed build $$build FAILED (no testbench build)"; exit 1; }; \
   cd $$run && $(CURDIR)/$(PSN_BUILD)/rtb_$$build/Vpsn_rtb_top +verilator+rand+reset+2 \
   +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +ROOT=$(CURDIR) > run.log 2>&1; rc=$$?; \
   tail -3 run.log; \
@@ -146,7 +179,7 @@ define psn_run_rtop
 endef
 
 define psn_rtop_rules
-psn-rtop-$(1)-%: $(PSN_BUILD)/rtb_$(1)/Vpsn_rtb_top
+psn-rtop-$(1)-%: $(call psn_tb_dep,$(PSN_BUILD)/rtb_$(1)/Vpsn_rtb_top)
 	$$(call psn_run_rtop,$(1),$$*)
 endef
 $(foreach build,$(PSN_BUILDS),$(eval $(call psn_rtop_rules,$(build))))
@@ -168,7 +201,7 @@ psn-test:
 	  $(if $(PSN_TOP_TESTS_$(build)),$(PSN_BUILD)/tb_$(build)/Vpsn_tb_top) \
 	  $(if $(PSN_RTOP_TESTS_$(build)),$(PSN_BUILD)/rtb_$(build)/Vpsn_rtb_top)) \
 	  $(PSN_EXTRA_TB_BINARIES) || true
-	@$(MAKE) $(PARALLEL) -k $(addprefix record-,$(PSN_TEST_CHECKS)) || true
+	@$(MAKE) $(PARALLEL) -k PSN_TB_PREBUILT=1 $(addprefix record-,$(PSN_TEST_CHECKS)) || true
 	$(call summarize,$(RESULTS_DIR)/psn-test.txt,$(PSN_TEST_CHECKS),psn-test)
 
 record-psn-unit-%:

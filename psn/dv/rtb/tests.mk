@@ -23,7 +23,7 @@ PSN_EXTRA_TB_BINARIES += $(PSN_RTB_WIDE)/Vpsn_rtb_top
 
 $(PSN_RTB_WIDE)/Vpsn_rtb_top: $(PSN_RTB_SOURCES) $(PSN_DIR)/dv/rtb/wide_ring.map \
   $(PSN_DIR)/scripts/gen_repair_map.py
-	@mkdir -p $(@D)
+	@mkdir -p $(@D); rm -f $@
 	@$(PYTHON_HOST) $(PSN_DIR)/scripts/gen_repair_map.py $(PSN_DIR)/dv/rtb/wide_ring.map \
 	  $(@D)/psn_repair_map_pkg.sv
 	@sed 's#^$(PSN_DIR)/rtl/pkg/psn_repair_map_pkg.sv#$(@D)/psn_repair_map_pkg.sv#' $(PSN_F) \
@@ -35,7 +35,7 @@ $(PSN_RTB_WIDE)/Vpsn_rtb_top: $(PSN_RTB_SOURCES) $(PSN_DIR)/dv/rtb/wide_ring.map
 	  || { tail -40 $(@D)/build.log; echo "psn rtb build w16r1_wide FAILED (build)"; exit 1; }
 
 define psn_rtop_wide_rule
-psn-rtop-w16r1-$(1): $(PSN_RTB_WIDE)/Vpsn_rtb_top
+psn-rtop-w16r1-$(1): $(call psn_tb_dep,$(PSN_RTB_WIDE)/Vpsn_rtb_top)
 	$$(call psn_run_rtop,w16r1_wide,$(1))
 endef
 $(foreach test,$(PSN_RTOP_WIDE_TESTS),$(eval $(call psn_rtop_wide_rule,$(test))))
