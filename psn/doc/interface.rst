@@ -846,27 +846,45 @@ Checks and error codes
      - A repair node lost its run: the READ of its ``CTRL`` after its chain's LOAD returned a
        value other than 3 (the node was reset during its chain's step)
 
-A command written while a run is active is refused: the run goes on, ``REPAIR_ERR`` is raised
-and ``REPAIR_STATUS`` bit 2 is set until the next run starts. Of several command bits in one
-write, and of a command and the automatic start in one cycle, the automatic start comes first,
-then bits 0, 1 and 2. The first of them starts its run and every other is refused, as if the
-run were already active, so software always learns that a command did not run. The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
+The checks run in this order, and the first that fails ends the run: magic, count, CRC, then each
 record in order (range, duplicate, order), then the node checks. On any failure of these
 checks no chain is loaded, so the repair latches keep their reset value.
+
+Commands and refusals
+~~~~~~~~~~~~~~~~~~~~~
+
+Let *a* be the ``REPAIR_CMD`` access cycle of a command. The automatic start counts as a command
+written in the cycle in which the host's first flush ends. A command that starts a run shows
+running in ``REPAIR_STATUS`` from *a* + 2. A command is refused when ``REPAIR_STATUS`` shows
+running in *a* + 1, that is, while a run is active: the run goes on, ``REPAIR_STATUS`` bit 2 is
+set from *a* + 2, and ``IRQ_STATUS.REPAIR_ERR`` (and ``o_irq``, if enabled) is raised from
+*a* + 3. An automatic start while a run is active is refused in the same way. Bit 2 stays set
+until the next run starts, and it reads 0 from the cycle in which that run shows running.
+
+Of several command bits in one write, and of a command and the automatic start in one cycle, the
+automatic start comes first, then bits 0, 1 and 2. The first of them starts its run and every
+other is refused, as if the run were already active, so software always learns that a command
+did not run. In that case the run shows running and bit 2 is set, both from *a* + 2. For example,
+``REPAIR_CMD`` = 0x6 written with no run active starts a readback and refuses the soft repair.
 
 Repair from the fuses
 ~~~~~~~~~~~~~~~~~~~~~
 
 It starts on ``REPAIR_CMD`` bit 0, or after reset when ``i_repair_auto`` is high in the cycle in
-which the host's first flush ends. The first fuse request is raised two cycles after the
-``REPAIR_CMD`` access cycle, or after the cycle in which that flush ends. The controller reads fuse words 0, 1, 2 and on into the buffer.
+which the host's first flush ends. The first fuse request is raised in cycle *q*, two cycles after the
+``REPAIR_CMD`` access cycle or after the cycle in which that flush ends. The flush ends in its last
+flushing cycle, the ``MAX_RING_LATENCY``-th in a row without a word on ``i_ring``, so with an
+empty ring the first flush after a reset that ends with ``i_rst_n`` high in cycle *r* ends in
+*r* + ``MAX_RING_LATENCY`` + 1. The controller reads fuse words 0, 1, 2 and on into the buffer.
 For each word it raises ``o_fuse_req`` with ``o_fuse_addr``; in the first cycle with
 ``i_fuse_ack`` high it takes ``i_fuse_data`` and drops the request in the next cycle, and it
 raises the next request in the cycle after ``i_fuse_ack`` is seen low. If ``i_fuse_ack`` does not
 rise within ``FUSE_TIMEOUT`` cycles of the request, or does not fall within ``FUSE_TIMEOUT`` cycles
 after the request drops, the run fails with code 7. After the image's last word the controller
-does not wait for the acknowledge to fall, and the next run's first request waits for it, with
-the same timeout. The controller
+does not wait for the acknowledge to fall, and the next run's first request waits for it. That
+request then rises in the cycle after the first cycle from *q* - 1 on in which ``i_fuse_ack`` is
+low, and if ``i_fuse_ack`` is still high in *q* + ``FUSE_TIMEOUT``, the run fails with code 7 as
+if a request had fallen in *q*. The controller
 stops reading after word 1 when the count is out of range and after word 0 when the magic is
 wrong. The image checks run as the words arrive. A failed check fails the run two cycles after
 the acknowledge of the word that shows it (for the record checks, of the CRC word), and a fuse
@@ -874,6 +892,10 @@ timeout in cycle *q* + ``FUSE_TIMEOUT`` + 1, where *q* is the cycle in which the
 rose or fell. When every check passes, the controller asks for the ring, and with no frame open
 and no gap running the ENUM's first word is admitted four cycles after the cycle of the last
 fuse acknowledge.
+
+Each word is written into the buffer in the cycle after its acknowledge, so a fuse run that fails
+leaves in the buffer the words it has read (words 0 to *k*, where *k* is the last word
+acknowledged) and every later word as it was. A soft repair then checks that image.
 
 Loading the chains
 ~~~~~~~~~~~~~~~~~~
@@ -883,14 +905,19 @@ another:
 
 1. ENUM, and waits for its count word to return.
 2. For each mapped chain, a READ of its node's ``ID``, sent with a slot of 0, and waits for its
-   slot to return. A slot of 0 fails the run with code 8, and any value other than 0x50530002
-   with code 9. The node checks add no cycle.
+   slot to return. A slot of 0 shows code 8, and any value other than 0x50530002 code 9. Every
+   identity READ is sent whatever the earlier ones returned, and the run fails when the last
+   one's slot has returned, with the code of the first chain whose check failed. The node checks
+   add no cycle.
 3. For each mapped chain: a WRITE of ``CTRL`` = 3 to its node, a LOAD addressed to the node with
    *K* = 1, *P* = the chain's length and ``UPDATE``, a READ of the node's ``CTRL`` sent with a
    slot of 0, for whose return it waits, and a WRITE of ``CTRL`` = 0. A node reset sets ``CTRL``
    to 0 and clears the node's address, so a slot other than 3 shows that the node was reset after
    the first WRITE, and the chain may be part-loaded or without its update: the run fails with
-   code 14 and sends nothing more. The chains before it stay loaded.
+   code 14 and sends nothing more. The chains before it stay loaded. A node reset at any time
+   after its identity READ has passed it and before its ``CTRL`` READ reaches it counts as after
+   the first WRITE, also while an earlier chain's step runs, because the node then takes none of
+   its chain's frames.
 
 The ring changes to the controller in some cycle *g* (see Admission), and the ENUM's first word is
 admitted in the first cycle after *g* in which no gap runs. The words of a frame are admitted one per cycle, and the next frame's first
@@ -902,8 +929,8 @@ admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD is adm
 *H* + 1 + (*N* + 1) ``W``, where *N* is its number of payload words, so that the node's last
 shifts and its update pulse come while it is still in test mode. The image of a chain sets each memory with a record
 to the record's value and every other memory to 0. The run ends when the last word of its last frame is on ``i_ring`` in cycle *d*, so every update
-has come by then; for a node check that fails (codes 8, 9 and 14), the run's last frame is the
-READ that shows it. ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
+has come by then; for a node check that fails, the run's last frame is the last identity READ
+(codes 8 and 9) or the ``CTRL`` READ that shows it (code 14). ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
 ``IRQ_STATUS.REPAIR_DONE`` (and ``o_irq``, if enabled) from *d* + 3. A failed run shows the same
 one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
 and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails, the host takes no word in the cycle in which the
@@ -912,26 +939,34 @@ failure shows, and it flushes from the next cycle.
 Readback and soft repair
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Readback (``REPAIR_CMD`` bit 1) takes the ring, sends ENUM and the identity READs with their
+Readback (``REPAIR_CMD`` bit 1) takes the ring at once, so with no frame open and no gap running
+the ENUM's first word is admitted four cycles after the ``REPAIR_CMD`` access cycle. It sends ENUM and the identity READs with their
 checks as above, then for each chain a WRITE of ``CTRL`` = 3, a WRITE of ``RCMD`` = 1 (capture),
 a recirculating LOAD of the chain (without ``UPDATE``) paced as above, the READ of ``CTRL``
 with its check (code 14) as above, and a WRITE of ``CTRL`` = 0. It compresses the
 returned chain images into records of the nonzero registers, in chain and memory order, and
-writes the buffer: magic, count, records and CRC, one word per cycle from *d* + 2, where *d* is
-the cycle in which the run's last word is on ``i_ring``. ``REPAIR_STATUS`` shows done from
-*d* + 5 + *C* + 2 *N*, where *C* is the number of mapped chains, and ``RB_COUNT`` and ``RB_CRC``
-follow. Only a readback changes ``RB_COUNT`` and ``RB_CRC``. More than
-126 records fail the run with code 10, and the buffer is then left as it was, as it is after any
-other failure.
+writes the buffer from *d* + 2, where *d* is the cycle in which the run's last word is on
+``i_ring``: magic, count, then for each chain one idle cycle and its records, and the CRC, one
+word per cycle. ``REPAIR_STATUS`` shows done, ``o_repair_fail`` is 0, and ``RB_COUNT`` and
+``RB_CRC`` show the new image's values from *d* + 5 + *C* + 2 *N*, where *C* is the number of
+mapped chains, and ``IRQ_STATUS.REPAIR_DONE`` is raised from *d* + 6 + *C* + 2 *N*. Only a
+readback changes ``RB_COUNT`` and ``RB_CRC``. More than 126 records fail the run with code 10
+from *d* + 2, with ``REPAIR_ERR`` from *d* + 3, and the buffer, ``RB_COUNT`` and ``RB_CRC`` are
+left as they were, as after any other failure of a readback or a soft repair.
 
 Soft repair (``REPAIR_CMD`` bit 2) runs the image checks on the buffer as it is and, if they pass,
-loads the chains from it as in a repair from the fuses. Without an image written into the buffer since reset (by a fuse read or a readback), it fails
-exactly as with a wrong magic word.
+loads the chains from it as in a repair from the fuses. With the access cycle *a*, buffer word *k*
+is checked in *a* + 3 + *k*, one word per cycle. A check that fails on word *k* fails the run from
+*a* + 4 + *k*, where *k* is 0 for the magic, 1 for the count and 2 *N* + 2 (the CRC word) for the
+CRC and the record checks of an image of *N* records. When every check passes, the ENUM's first
+word is admitted in *a* + 2 *N* + 8 with no frame open and no gap running. Without an image written
+into the buffer since reset (by a fuse read or a readback), it fails exactly as with a wrong
+magic word.
 
 Failure
   ``REPAIR_STATUS`` shows failed with the error code and ``RECORDS_APPLIED`` of 0,
   ``o_repair_fail`` is 1 and ``REPAIR_ERR`` is raised. A readback leaves ``RECORDS_APPLIED`` as it
-  was. ``o_repair_fail`` clears when a later run succeeds.
+  was. ``o_repair_fail`` clears when a later run succeeds, a readback included.
 
 Resets
 ------
