@@ -72,6 +72,8 @@ module psn_repair_ctrl
   run_e                                             run_r;
   logic                                             readback_r;
   logic                                             cmd_any;
+  logic                                             cmd_refused;
+  logic                                             run_start;
   logic                                             start_fuse;
   logic                                             start_readback;
   logic                                             start_soft;
@@ -147,11 +149,17 @@ module psn_repair_ctrl
   logic                                             collect_done;
   logic          [    REC_IDX_W-1:0]                rb_count;
 
-  // Commands, the fuses first when more than one comes at once
+  // Commands in the order automatic start, fuse, readback, soft
+  // Only the first one of a cycle may start a run. Every other one is refused as if that run were
+  // already active, so that software learns of it.
   assign cmd_any = i_cmd_fuse || i_cmd_readback || i_cmd_soft || i_auto_start;
   assign start_fuse = (run_r == RUN_IDLE) && (i_cmd_fuse || i_auto_start);
   assign start_readback = (run_r == RUN_IDLE) && !start_fuse && i_cmd_readback;
   assign start_soft = (run_r == RUN_IDLE) && !start_fuse && !i_cmd_readback && i_cmd_soft;
+  assign run_start = start_fuse || start_readback || start_soft;
+  assign cmd_refused = (cmd_any && (run_r != RUN_IDLE)) ||
+      (i_auto_start && (i_cmd_fuse || i_cmd_readback || i_cmd_soft)) ||
+      (i_cmd_fuse && (i_cmd_readback || i_cmd_soft)) || (i_cmd_readback && i_cmd_soft);
 
   // Image check input and verdict
   assign check_start = start_fuse || start_soft;
@@ -402,7 +410,7 @@ module psn_repair_ctrl
       refused_r <= 1'b0;
     end else begin
       done_pulse_r  <= finish_ok;
-      error_pulse_r <= finish_fail || (cmd_any && (run_r != RUN_IDLE));
+      error_pulse_r <= finish_fail || cmd_refused;
 
       // Run
       if (start_fuse) begin
@@ -425,13 +433,13 @@ module psn_repair_ctrl
       end
 
       // Status
-      if (start_fuse || start_soft || start_readback) begin
-        refused_r <= 1'b0;
-      end else if (cmd_any && (run_r != RUN_IDLE)) begin
+      if (cmd_refused) begin
         refused_r <= 1'b1;
+      end else if (run_start) begin
+        refused_r <= 1'b0;
       end
 
-      if (start_fuse || start_soft || start_readback) begin
+      if (run_start) begin
         state_r <= REPAIR_RUNNING;
         error_r <= RERR_NONE;
       end else if (finish_ok) begin
@@ -520,6 +528,16 @@ module psn_repair_ctrl
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(soft_rd_r && expand_rd_en));
+
+  // A command that does not start a run is never lost
+  a_command_started_or_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $countones({i_auto_start, i_cmd_fuse, i_cmd_readback, i_cmd_soft}) > 32'(run_start) |->
+      cmd_refused);
+
+  a_refusal_sets_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_refused |=> refused_r && error_pulse_r);
 
   a_running_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
