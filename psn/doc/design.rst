@@ -97,7 +97,16 @@ lost-return timer, and ``o_rb_count`` is 32 bits wide, as ``RB_COUNT`` is.
      - The block's ``o_repair_fail``
    * - ``o_refused``
      - out
-     - ``REPAIR_STATUS`` bit 2, a command refused while a run is active
+     - ``REPAIR_STATUS`` bit 2, a command refused since the last run started
+
+Commands reach the controller in the cycle after the ``REPAIR_CMD`` access, as one-cycle pulses
+next to the automatic start. In that cycle we take the automatic start first, then fuse,
+readback and soft, and the first one starts its run if none is active. Every other pulse of the
+cycle, and every pulse while a run is active, is refused: it sets ``o_refused`` and gives one
+``o_error_pulse``. The refusal wins over the clear that a start does, so a write of 0x6 with no
+run active starts a readback and still leaves bit 2 set. We refuse rather than queue because
+software can always write the command again after the run, and a dropped bit would be invisible
+to it.
 
 A step that waits sees its awaited word on ``i_ret`` one cycle after it was on ``i_ring``, offers
 the next word one cycle later, and the host admits it in the cycle after that, which gives the

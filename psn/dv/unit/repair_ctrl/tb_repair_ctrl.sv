@@ -836,6 +836,111 @@ module tb_repair_ctrl #(
     checking = 1'b0;
   endtask
 
+  // Commands at the controller's inputs come in the cycle after the REPAIR_CMD access, and the
+  // automatic start counts as a command of that cycle. Of the commands of one cycle the automatic
+  // start comes first, then fuse, readback and soft. The first starts its run if none is active,
+  // and every other is refused: REPAIR_STATUS bit 2 and the REPAIR_ERR pulse from the next cycle.
+  // Three images tell the runs apart: the fuses hold one, the buffer another from an earlier
+  // readback, and the chains capture a third.
+  typedef enum int {
+    WON_FUSE,
+    WON_READBACK,
+    WON_SOFT
+  } winner_e;
+
+  record_t fuse_recs[$];
+  record_t buffer_recs[$];
+  record_t capture_recs[$];
+
+  function automatic void random_capture(output record_t recs[$]);
+    recs = {};
+    for (int c = 0; c < int'(MAP_CHAINS); c++) begin
+      for (int m = 0; m < memories(c); m++) begin
+        if ($urandom_range(2) == 0 && recs.size() < int'(MAX_RECORDS)) begin
+          recs.push_back(make_record(c, m, random_value(c, m)));
+          if (recs[$].value == 0) recs[$].value = 32'h1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void capture(record_t recs[$]);
+    for (int c = 0; c < int'(MAP_CHAINS); c++) capture_cells[c] = cells_of(recs, c);
+  endfunction
+
+  // Latches from the fuse image, the buffer image in the buffer, the third image in the chains
+  task automatic command_setup(string what);
+    logic [31:0] image[$];
+    int end_cycle;
+    image_of(fuse_recs, image);
+    load_fuses(image);
+    pulse(cmd_fuse);
+    wait_run(end_cycle);
+    capture(buffer_recs);
+    pulse(cmd_readback);
+    wait_run(end_cycle);
+    capture(capture_recs);
+    check(state == REPAIR_DONE && latches_are(fuse_recs) &&
+          rb_count == 32'(buffer_recs.size()), {what, ": set up"});
+    fuse_max_addr = 0;
+  endtask
+
+  task automatic check_winner(winner_e winner, string what);
+    logic [31:0] image[$];
+    logic [31:0] readout[$];
+    unique case (winner)
+      WON_FUSE: image_of(fuse_recs, image);
+      WON_READBACK: image_of(capture_recs, image);
+      default: image_of(buffer_recs, image);
+    endcase
+    read_buffer(image.size(), readout);
+    check(state == REPAIR_DONE && error == RERR_NONE, {what, ": run done"});
+    check(same_words(readout, image), {what, ": buffer"});
+    if (winner == WON_SOFT) check(latches_are(buffer_recs), {what, ": latches"});
+    else check(latches_are(fuse_recs), {what, ": latches"});
+    check((fuse_max_addr != 0) == (winner == WON_FUSE), {what, ": fuses read"});
+  endtask
+
+  task automatic command_set(logic [3:0] bits, string what);
+    int end_cycle;
+    winner_e winner;
+    bit refusal;
+    winner = (bits[0] || bits[1]) ? WON_FUSE : bits[2] ? WON_READBACK : WON_SOFT;
+    refusal = $countones(bits) > 1;
+    command_setup(what);
+    check(!refused, {what, ": no refusal before"});
+    @(negedge clk);
+    {cmd_soft, cmd_readback, cmd_fuse, auto_start} = bits;
+    @(negedge clk);
+    {cmd_soft, cmd_readback, cmd_fuse, auto_start} = '0;
+    check(state == REPAIR_RUNNING && refused == refusal && error_pulse == refusal, $sformatf(
+          "%s: state %0d, bit 2 %0d, error pulse %0d, expected running, %0d, %0d", what, state,
+          refused, error_pulse, refusal, refusal));
+    @(negedge clk);
+    check(!error_pulse, {what, ": one error pulse"});
+    wait_run(end_cycle);
+    check(refused == refusal, {what, ": bit 2 held after the run"});
+    check_winner(winner, what);
+  endtask
+
+  // A random set of command bits for one cycle while a run is active, called at a negedge
+  task automatic command_while_active(string what);
+    logic [3:0] bits = 4'($urandom_range(1, 15));
+    check(state == REPAIR_RUNNING, {what, ": run active"});
+    {cmd_soft, cmd_readback, cmd_fuse, auto_start} = bits;
+    @(negedge clk);
+    {cmd_soft, cmd_readback, cmd_fuse, auto_start} = '0;
+    check(refused && error_pulse, $sformatf("%s: bits %b refused", what, bits));
+  endtask
+
+  task automatic after_refusal(winner_e winner, string what);
+    int end_cycle;
+    wait_run(end_cycle);
+    checking = 1'b0;
+    check(refused && !repair_fail, {what, ": run done with bit 2 set"});
+    check_winner(winner, what);
+  endtask
+
   initial begin
     record_t recs[$];
     record_t bad[$];
@@ -1131,6 +1236,114 @@ module tb_repair_ctrl #(
     pulse(cmd_soft);
     wait_run(end_cycle);
     check(state == REPAIR_DONE && latches_are(recs) && !repair_fail, "soft repair of a good image");
+
+    // Commands given together, and with the automatic start
+    random_records(40, fuse_recs);
+    random_capture(buffer_recs);
+    random_capture(capture_recs);
+    command_set(4'b0011, "automatic start with a fuse command");
+    command_set(4'b0101, "automatic start with a readback command");
+    command_set(4'b1001, "automatic start with a soft command");
+    command_set(4'b1111, "automatic start with every command");
+    command_set(4'b0110, "fuse and readback bits");
+    command_set(4'b1010, "fuse and soft bits");
+    command_set(4'b1100, "readback and soft bits");
+    command_set(4'b1110, "fuse, readback and soft bits");
+    command_set(4'b1000, "soft bit alone");
+
+    // Commands while a run is active, in each phase
+    command_setup("refusals");
+    @(negedge clk);
+    cmd_fuse = 1'b1;
+    @(negedge clk);
+    cmd_fuse = 1'b0;
+    command_while_active("command in the cycle after a start");
+    after_refusal(WON_FUSE, "command in the cycle after a start");
+
+    command_setup("refusals");
+    pulse(cmd_fuse);
+    wait (fuse_req && fuse_addr == 8'd3);
+    @(negedge clk);
+    command_while_active("command in the fuse read");
+    after_refusal(WON_FUSE, "command in the fuse read");
+
+    command_setup("refusals");
+    pulse(cmd_soft);
+    @(negedge clk);
+    command_while_active("command in the image checks");
+    after_refusal(WON_SOFT, "command in the image checks");
+
+    command_setup("refusals");
+    start_fuse_repair(fuse_recs);
+    wait (exp_idx == 2 * HDR_WORDS);
+    @(negedge clk);
+    command_while_active("command in the ENUM wait");
+    after_refusal(WON_FUSE, "command in the ENUM wait");
+    check(exp_idx == expected.size(), "every word of the run after a refusal in the ENUM wait");
+
+    command_setup("refusals");
+    start_fuse_repair(fuse_recs);
+    wait (exp_idx == 2 * HDR_WORDS + 1);
+    @(negedge clk);
+    command_while_active("command in an identity READ");
+    after_refusal(WON_FUSE, "command in an identity READ");
+
+    command_setup("refusals");
+    start_fuse_repair(fuse_recs);
+    wait (exp_idx == mark_payload[0] + 1);
+    @(negedge clk);
+    command_while_active("command in a paced LOAD");
+    after_refusal(WON_FUSE, "command in a paced LOAD");
+
+    command_setup("refusals");
+    start_fuse_repair(fuse_recs);
+    wait (exp_idx == mark_ctrl_read[0] + 2 * HDR_WORDS);
+    @(negedge clk);
+    command_while_active("command in a CTRL READ wait");
+    after_refusal(WON_FUSE, "command in a CTRL READ wait");
+
+    command_setup("refusals");
+    build_expected(1'b1, capture_recs);
+    checking = 1'b1;
+    pulse(cmd_readback);
+    wait (exp_idx == expected.size());
+    @(negedge clk);
+    command_while_active("command after a readback's last word");
+    after_refusal(WON_READBACK, "command after a readback's last word");
+
+    // The readback's last word is on the ring input in d and the buffer is written from d + 2
+    command_setup("refusals");
+    build_expected(1'b1, capture_recs);
+    checking = 1'b1;
+    pulse(cmd_readback);
+    wait (exp_idx == expected.size());
+    while (cyc < run_last_admit + LATENCY + 3) @(negedge clk);
+    command_while_active("command in the buffer write");
+    after_refusal(WON_READBACK, "command in the buffer write");
+
+    // A fuse run shows done from d + 2: a command in d + 1 is refused, one in d + 2 starts a run
+    // and clears bit 2
+    command_setup("refusals");
+    start_fuse_repair(fuse_recs);
+    wait (exp_idx == expected.size());
+    while (cyc < run_last_admit + LATENCY + 1) @(negedge clk);
+    command_while_active("command in a run's last cycle");
+    checking = 1'b0;
+    check(state == REPAIR_DONE && done_pulse && refused, "run ends with the refusal");
+    check_winner(WON_FUSE, "command in a run's last cycle");
+    command_setup("refusals");
+    start_fuse_repair(fuse_recs);
+    wait (exp_idx == expected.size());
+    while (cyc < run_last_admit + LATENCY + 1) @(negedge clk);
+    command_while_active("command in a run's last cycle");
+    checking = 1'b0;
+    cmd_soft = 1'b1;
+    @(negedge clk);
+    cmd_soft = 1'b0;
+    check(state == REPAIR_RUNNING && !refused && !error_pulse,
+          "command in the first cycle after a run starts and clears bit 2");
+    wait_run(end_cycle);
+    check(state == REPAIR_DONE && latches_are(fuse_recs), "soft repair after a refusal");
 
     // Node reset in its chain's step: chain 0 in its load, the last chain as its CTRL READ
     // arrives, after the update, and chain 1 in a readback
