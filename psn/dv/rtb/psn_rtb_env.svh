@@ -17,11 +17,6 @@ class psn_rtb_env;
   int unsigned fuse_timeout = FUSE_TIMEOUT_RESET;
   bit [IRQ_W-1:0] irq_enable = '0;
 
-  // Bounds where the specification gives no cycle: the ENUM of a readback or soft repair,
-  // and the end of a soft repair whose image fails or of a readback that overflows
-  int unsigned enum_bound = 64;
-  int unsigned failure_bound = 32;
-
   // Plans for the next run: more command bits in its own write, a command written while it
   // runs, a fuse word whose acknowledge stays high, and a reset of one node
   bit [2:0] command_extra = '0;
@@ -32,11 +27,23 @@ class psn_rtb_env;
   // Cycles from the command to the fall of a held acknowledge, at least 2 because the fuse
   // array has already acted on the cycle in which the command write returns
   int held_release = -1;
-  psn_rtb_node_reset_t node_reset = '{-1, -1, 0, 1'b0};
-  int unsigned node_reset_low = 1;
 
-  // REPAIR_STATUS bit 2, set by a refused command until the next run starts
-  bit refused = 1'b0;
+  // Fuse words answered at the edges of FUSE_TIMEOUT: an acknowledge that rises after
+  // rise_latency cycles, one that falls fall_delay cycles after it rose, and one that rises a
+  // cycle too late, after the request has timed out
+  int rise_word = -1;
+  int unsigned rise_latency = 0;
+  int fall_word = -1;
+  int unsigned fall_delay = 0;
+  int late_word = -1;
+
+  // Node reset of the next run. Without a chain it comes around frame node_reset_frame of the
+  // identity step (0 the ENUM, then the READs), on its words or in a quiet cycle after them.
+  psn_rtb_node_reset_t node_reset = '{-1, -1, 0, 1'b0, 1};
+  int unsigned node_reset_frame = 0;
+
+  // Access cycles of the refused commands of the current run
+  longint unsigned refusals[$];
 
   function new(virtual psn_rtb_probe_if probe, virtual psn_rtb_apb_if apb_if,
                virtual psn_rtb_fuse_if fuse_if, int unsigned width, bit repair_en,
@@ -151,13 +158,12 @@ class psn_rtb_env;
     probe.rst_n = 1'b1;
     reset_end = probe.cycle;
     for (int r = 0; r < 2; r++) model.latches[r] = '0;
-    foreach (model.buffer[i]) model.buffer[i] = '0;
+    model.clear_buffer();
     model.rb_count = 0;
     model.rb_crc = '0;
     model.records_applied = 0;
     fuse_timeout = FUSE_TIMEOUT_RESET;
     irq_enable = '0;
-    refused = 1'b0;
   endtask
 
   // The first accesses after a reset, from the first cycle in which the host runs or one later
@@ -297,8 +303,8 @@ class psn_rtb_env;
     for (int k = 0; k < fuse.reads.size() && k < run.fuse_reads.size(); k++) begin
       psn_rtb_fuse_read_t seen = fuse.reads[k];
       psn_rtb_fuse_read_t wanted = run.fuse_reads[k];
-      bit same = seen.addr == wanted.addr && seen.request == wanted.request &&
-          seen.answered == wanted.answered;
+      bit same = seen.addr == wanted.addr && seen.request == wanted.request;
+      if (k != late_word) same &= seen.answered == wanted.answered;
       if (wanted.answered) same &= seen.ack == wanted.ack;
       if (wanted.answered && k != stuck_word) same &= seen.ack_low == wanted.ack_low;
       psn_rtb_report::check(same, $sformatf(
@@ -326,8 +332,9 @@ class psn_rtb_env;
                      RCMD_READBACK_BIT : RCMD_SOFT_BIT);
   endfunction
 
-  // The planned command while a run is active, its access exactly in cycle at
-  task automatic refuse(longint unsigned at);
+  // The planned command while a run is active, its access exactly in cycle at. Bit 2 of
+  // REPAIR_STATUS shows the refusal from at + 2.
+  task automatic refuse(longint unsigned at, psn_rtb_prediction run);
     bit [31:0] rdata;
     bit slverr;
     longint unsigned access_cycle;
@@ -335,40 +342,91 @@ class psn_rtb_env;
     psn_rtb_report::check(!slverr, "REPAIR_CMD written during a run answered with PSLVERR");
     psn_rtb_report::info($sformatf("command 0x%0h written in cycle %0d during the run",
                                    refuse_bits, access_cycle));
-    refused = 1'b1;
+    refusals.push_back(access_cycle);
+    if (run.end_cycle >= access_cycle + 5)
+      expect_status_at(access_cycle + 2, REPAIR_RUNNING, 1'b1, "after the refused command");
   endtask
 
-  // Cycle of the planned node reset inside the chain's LOAD, from a dry run of the model
-  function void plan_node_reset(psn_rtb_run_e kind, longint unsigned enum_cycle,
-                                psn_rtb_record_t records[$]);
+  // State and bit 2 of REPAIR_STATUS in one cycle
+  task automatic expect_status_at(longint unsigned at, int unsigned state, bit refused_bit,
+                                  string what);
+    apb.expect_read(HREG_REPAIR_STATUS, {29'd0, refused_bit, 2'(state)}, 32'h7, $sformatf(
+                    "REPAIR_STATUS in cycle %0d, %s", at, what), at);
+  endtask
+
+  // The whole run from its start as the model sees it
+  function void predict(psn_rtb_run_e kind, psn_rtb_prediction run, longint unsigned start,
+                        bit [31:0] image[$], int timeout_word, psn_rtb_node_reset_t plan,
+                        output psn_rtb_record_t records[$]);
+    records.delete();
+    if (kind == RUN_FUSE) begin
+      model.predict_fuse(run, start, image, timeout_word >= 0 ? timeout_word : late_word,
+                         stuck_word, fuse_timeout, fuse.ack_latency, fuse.low_delay,
+                         held_release >= 0 ? start + held_release : 0, records);
+      if (run.sends) model.predict_repair(run, run.enum_cycle, records, plan);
+    end else if (kind == RUN_READBACK) begin
+      model.predict_readback(run, start + 4, plan);
+    end else begin
+      model.predict_soft(run, start, plan);
+    end
+  endfunction
+
+  // Cycle and length of the planned node reset, from a dry run of the model
+  function void plan_node_reset(psn_rtb_run_e kind, longint unsigned start, bit [31:0] image[$],
+                                int timeout_word);
     psn_rtb_prediction dry = new();
-    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0};
+    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0, 1};
+    psn_rtb_record_t records[$];
     bit [MAX_CELLS-1:0] cells[2] = model.cells;
     bit [MAX_CELLS-1:0] latches[2] = model.latches;
     bit [31:0] buffer[BUFFER_WORDS] = model.buffer;
+    bit written[BUFFER_WORDS] = model.written;
     int unsigned rb_count = model.rb_count;
     bit [31:0] rb_crc = model.rb_crc;
     int unsigned records_applied = model.records_applied;
     int unsigned node = node_reset.node;
-    int port = model.repair_port(model.node_of_chain[node_reset.chain]);
+    int unsigned frame_words = 64 / width;
     longint unsigned candidates[$];
     longint unsigned first;
     longint unsigned last;
 
-    if (kind == RUN_READBACK) model.predict_readback(dry, enum_cycle, none);
-    else model.predict_repair(dry, enum_cycle, records, none);
+    predict(kind, dry, start, image, timeout_word, none, records);
     model.cells = cells;
     model.latches = latches;
     model.buffer = buffer;
+    model.written = written;
     model.rb_count = rb_count;
     model.rb_crc = rb_crc;
     model.records_applied = records_applied;
-    if (dry.shifts[port].size() < 2) begin
-      psn_rtb_report::setup_error("no LOAD to reset a node in");
-      return;
+
+    if (node_reset.chain >= 0) begin
+      int port = model.repair_port(model.node_of_chain[node_reset.chain]);
+      if (dry.shifts[port].size() < 2) begin
+        psn_rtb_report::setup_error("no LOAD to reset a node in");
+        return;
+      end
+      first = dry.shifts[port][0].cycle;
+      last = dry.shifts[port][$].cycle;
+    end else begin
+      int unsigned index = node_reset_frame * frame_words;
+      if (dry.words.size() < index + 2 * frame_words) begin
+        psn_rtb_report::setup_error("no identity frame to reset a node around");
+        return;
+      end
+      first = dry.words[index].cycle + 2 * node;
+      last = dry.words[index+frame_words-1].cycle + 2 * node;
+
+      // Every word of the frame lost at the node or the stage after it
+      if (node_reset.words_lost) begin
+        node_reset.cycle = first - 1 - $urandom_range(2, 0);
+        node_reset.low = last + 1 - node_reset.cycle + $urandom_range(2, 0);
+        return;
+      end
+
+      // A quiet cycle after the frame has passed the node and before the next one reaches it
+      first = last + 1;
+      last = dry.words[index+frame_words].cycle + 2 * node - 1;
     end
-    first = dry.shifts[port][0].cycle;
-    last = dry.shifts[port][$].cycle;
 
     // Lost words: any cycle of the load. Otherwise a cycle in which no word is near the reset
     // node or the stage after it, so that the ring loses nothing.
@@ -377,15 +435,27 @@ class psn_rtb_env;
       if (!node_reset.words_lost)
         foreach (dry.words[i]) begin
           longint unsigned at_node = dry.words[i].cycle + 2 * node;
-          if (at_node + 2 >= cycle && at_node <= cycle + node_reset_low + 4) quiet = 1'b0;
+          if (at_node + 2 >= cycle && at_node <= cycle + node_reset.low + 4) quiet = 1'b0;
         end
       if (quiet) candidates.push_back(cycle);
     end
     if (candidates.size() == 0) begin
-      psn_rtb_report::setup_error("no quiet cycle in the LOAD for a node reset");
+      psn_rtb_report::setup_error("no quiet cycle for a node reset");
       return;
     end
     node_reset.cycle = candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  // Fuse array settings of the next run, after its latencies are drawn
+  function void fuse_plans(bit [31:0] image[$]);
+    fuse.load(image);
+    if (rise_word >= 0) fuse.ack_latency[rise_word] = rise_latency;
+    if (fall_word >= 0) begin
+      fuse.hold_ack = 1'b1;
+      fuse.low_delay[fall_word] = fall_delay;
+    end
+    if (late_word >= 0) fuse.ack_latency[late_word] = fuse_timeout + 1;
+    fuse.late_word = late_word;
   endfunction
 
   // One run of the repair controller, from its command (or its automatic start) to its end,
@@ -394,12 +464,13 @@ class psn_rtb_env;
                         int timeout_word = -1, output psn_rtb_prediction run);
     psn_rtb_record_t records[$];
     longint unsigned start;
-    bit refuse_late = 1'b0;
     bit fail_before = probe.repair_fail;
-    bit refused_run;
-    bit [31:0] soft_image[$];
+    bit refuse_late = 1'b0;
+    bit refuse_early = 1'b0;
+    psn_rtb_node_reset_t node_reset_now;
 
     run = new();
+    refusals.delete();
 
     // Start
     if (auto_start) begin
@@ -408,96 +479,78 @@ class psn_rtb_env;
       clear_irq();
       step(2);
       mon.clear();
-      if (kind == RUN_FUSE) fuse.load(image);
+      if (kind == RUN_FUSE) fuse_plans(image);
       fuse.reads.delete();
       fuse.timeout_word = timeout_word;
       fuse.stuck_word = stuck_word;
       fuse.stuck_cycles = stuck_cycles != 0 ? stuck_cycles : fuse_timeout + 8;
       apb.write(HREG_REPAIR_CMD, command_bit(kind) | 32'(command_extra), start);
       if (held_release >= 0) fuse.release_at = start + held_release;
-    end
-    refused = command_extra != 0;
-
-    // Course up to the ENUM
-    if (kind == RUN_FUSE) begin
-      model.predict_fuse(run, start, image, timeout_word, stuck_word, fuse_timeout,
-                         fuse.ack_latency, fuse.low_delay, held_release >= 0 ?
-                         start + held_release : 0, records);
-    end else if (kind == RUN_SOFT) begin
-      model.buffer_image(soft_image);
-      run.error_code = model.check_image(soft_image, records);
-      run.sends = run.error_code == RERR_NONE;
-      if (!run.sends) model.records_applied = 0;
-    end else begin
-      run.sends = 1'b1;
+      if (command_extra != 0) refusals.push_back(start);
     end
 
-    // A command while the run is active, in the start cycle of an automatic run
-    if (refused && irq_enable[IRQ_REPAIR_ERR])
-      psn_rtb_report::setup_error("a refused command needs REPAIR_ERR disabled");
+    // The whole run, with the planned node reset
+    if (node_reset.node >= 0) plan_node_reset(kind, start, image, timeout_word);
+    node_reset_now = node_reset;
+    predict(kind, run, start, image, timeout_word, node_reset_now, records);
+    if (!run.end_known) psn_rtb_report::setup_error("the model gives no end for the run");
+    if (run.sends)
+      psn_rtb_report::info($sformatf("ENUM admitted %0d cycles after the command",
+                                     run.enum_cycle - start));
+    if (node_reset_now.node >= 0) begin
+      int unsigned node = node_reset_now.node;
+      psn_rtb_report::info($sformatf("reset of node %0d alone in cycles %0d to %0d, code %0d expected",
+                                     node, node_reset_now.cycle,
+                                     node_reset_now.cycle + node_reset_now.low - 1,
+                                     run.error_code));
+      fork
+        begin
+          wait_until(node_reset_now.cycle);
+          probe.node_rst_n[node] = 1'b0;
+          step(node_reset_now.low);
+          probe.node_rst_n[node] = 1'b1;
+        end
+      join_none
+    end
+
+    // A command while the run is active, at the automatic start or soon after the start,
+    // or late in the run
     if (refuse_bits != 0) begin
-      if (!run.sends || irq_enable[IRQ_REPAIR_ERR])
-        psn_rtb_report::setup_error("a refused command needs a run that sends, without REPAIR_ERR enabled");
-      if (auto_start) refuse(start);
-      else if ($urandom_range(1, 0)) refuse(start + 2 + $urandom_range(3, 0));
+      if (!run.sends) psn_rtb_report::setup_error("a refused command needs a run that sends");
+      if (auto_start) refuse(start, run);
+      else if ($urandom_range(1, 0)) refuse_early = 1'b1;
       else refuse_late = 1'b1;
     end
-    refused_run = refused || refuse_late;
 
-    if (run.sends) begin
-      psn_rtb_node_reset_t node_reset_now;
-
-      // ENUM
-      if (kind != RUN_FUSE) begin
-        longint unsigned limit = start + enum_bound + (kind == RUN_SOFT ? 2 * BUFFER_WORDS : 0);
-        while (mon.ring.size() == 0 && probe.cycle < limit) step();
-        psn_rtb_report::check(mon.ring.size() > 0, $sformatf("no ENUM on the ring by cycle %0d",
-                                                             limit));
-        if (mon.ring.size() == 0) begin
-          clear_plans();
-          return;
-        end
-        run.enum_cycle = mon.ring[0].cycle;
-        psn_rtb_report::info($sformatf("ENUM admitted %0d cycles after the command",
-                                       run.enum_cycle - start));
-      end
-
-      // The rest of the run, with the planned node reset
-      if (node_reset.node >= 0) plan_node_reset(kind, run.enum_cycle, records);
-      node_reset_now = node_reset;
-      if (kind == RUN_READBACK) model.predict_readback(run, run.enum_cycle, node_reset_now);
-      else model.predict_repair(run, run.enum_cycle, records, node_reset_now);
-      if (node_reset_now.node >= 0) begin
-        int unsigned node = node_reset_now.node;
-        int unsigned low = node_reset_low;
-        psn_rtb_report::info($sformatf("reset of node %0d alone in cycles %0d to %0d, in the LOAD of chain %0d",
-                                       node, node_reset_now.cycle,
-                                       node_reset_now.cycle + low - 1, node_reset_now.chain));
-        fork
-          begin
-            wait_until(node_reset_now.cycle);
-            probe.node_rst_n[node] = 1'b0;
-            step(low);
-            probe.node_rst_n[node] = 1'b1;
-          end
-        join_none
-      end
-
-      if (refuse_late) begin
-        longint unsigned first = probe.cycle + 2 > run.enum_cycle ? probe.cycle + 2 : run.enum_cycle;
-        longint unsigned last = run.end_known ? run.end_cycle - 8 : run.last_word_cycle;
-        refuse(first >= last ? first : first + $urandom_range(last - first, 0));
-      end
+    // REPAIR_STATUS as the run starts: idle before an automatic start, running from two
+    // cycles after the command, with bit 2 for a refusal in the same cycle
+    if (refuse_early) begin
+      refuse(start + 2 + $urandom_range(3, 0), run);
+    end else if (refusals.size() == 0 && run.end_cycle >= start + 5) begin
+      if (auto_start && $urandom_range(1, 0))
+        expect_status_at(start + 1, REPAIR_IDLE, 1'b0, "before the automatic start");
+      else expect_status_at(start + 2, REPAIR_RUNNING, 1'b0, "as the run starts");
+    end else if (!auto_start && refusals.size() > 0 && run.end_cycle >= start + 5) begin
+      expect_status_at(start + 2, REPAIR_RUNNING, 1'b1, "as the run starts with a refusal");
     end
 
-    finish(kind, run, start, fail_before, refused_run);
+    if (refuse_late) begin
+      longint unsigned first = probe.cycle + 2 > run.enum_cycle ? probe.cycle + 2 : run.enum_cycle;
+      longint unsigned last = run.end_cycle - 8;
+      refuse(first >= last ? first : first + $urandom_range(last - first, 0), run);
+    end
 
-    // Buffer
+    finish(kind, run, fail_before);
+
+    // Buffer: a fuse run leaves the words it read and every later word as it was. Words never
+    // written since reset are left to the fuse_fail_buffer test.
     if (kind == RUN_FUSE) begin
       int unsigned words = 0;
+      int unsigned known = 0;
       foreach (run.fuse_reads[k]) if (run.fuse_reads[k].answered) words++;
       model.fuse_read_into_buffer(image, words);
-      check_buffer(words, "fuse run");
+      while (known < image.size() && model.written[known]) known++;
+      check_buffer(words > known ? words : known, "fuse run");
     end else if (kind == RUN_READBACK) begin
       apb.expect_read(HREG_RB_COUNT, model.rb_count, '1, "RB_COUNT");
       apb.expect_read(HREG_RB_CRC, model.rb_crc, '1, "RB_CRC");
@@ -512,27 +565,33 @@ class psn_rtb_env;
     stuck_word = -1;
     stuck_cycles = 0;
     held_release = -1;
+    rise_word = -1;
+    fall_word = -1;
+    late_word = -1;
     fuse.stuck_word = -1;
+    fuse.late_word = -1;
     node_reset.node = -1;
   endfunction
 
-  // End of a run: REPAIR_STATUS around its end, the interrupt, o_repair_fail, and everything
-  // the run sent and did
-  task automatic finish(psn_rtb_run_e kind, psn_rtb_prediction run, longint unsigned start,
-                        bit fail_before, bit refused_run);
+  // One register read on the edge of the run's end, the cycle before it or the cycle of it
+  task automatic edge_read(psn_rtb_run_e kind, psn_rtb_prediction run, bit refused_run);
     bit good = run.error_code == RERR_NONE;
-    bit [IRQ_W-1:0] irq_cause = good ? 4'h4 : 4'h8;
-    longint unsigned end_cycle;
+    int unsigned choice = $urandom_range(kind == RUN_READBACK ? 3 : 1, 0);
+    bit early = $urandom_range(1, 0);
+    bit [31:0] status;
+    longint unsigned at;
 
-    // Either REPAIR_STATUS or the interrupt cause on its edge
-    if (run.end_known && (!good && refused_run || $urandom_range(1, 0))) begin
-      bit [31:0] status;
-      longint unsigned at = run.end_cycle - longint'($urandom_range(1, 0));
-      if (probe.cycle + 2 >= at)
-        psn_rtb_report::setup_error($sformatf("REPAIR_STATUS read in cycle %0d is too late", at));
-      else begin
+    // The interrupt cause comes a cycle after the state, and a refused run has REPAIR_ERR set
+    if (choice == 1 && !good && refused_run) choice = 0;
+    at = run.end_cycle + (choice == 1 ? 1 : 0) - (early ? 1 : 0);
+    if (probe.cycle >= at) begin
+      psn_rtb_report::setup_error($sformatf("edge read in cycle %0d is too late", at));
+      return;
+    end
+    case (choice)
+      0: begin
         apb.read(HREG_REPAIR_STATUS, status, at);
-        if (at < run.end_cycle)
+        if (early)
           psn_rtb_report::check_value(status[1:0], REPAIR_RUNNING, $sformatf(
                                       "REPAIR_STATUS state in cycle %0d, the run ending in %0d",
                                       at, run.end_cycle));
@@ -542,45 +601,56 @@ class psn_rtb_env;
                                       "REPAIR_STATUS code and state in cycle %0d, the end of the run",
                                       at));
       end
-    end else if (run.end_known) begin
-      bit [31:0] status;
-      longint unsigned at = run.end_cycle + longint'($urandom_range(1, 0));
-      if (probe.cycle + 2 >= at)
-        psn_rtb_report::setup_error($sformatf("IRQ_STATUS read in cycle %0d is too late", at));
-      else begin
+      1: begin
+        bit [IRQ_W-1:0] cause = good ? 4'h4 : 4'h8;
         apb.read(HREG_IRQ_STATUS, status, at);
-        psn_rtb_report::check_value(status[IRQ_W-1:0] & irq_cause, at > run.end_cycle ? irq_cause : 0,
-                                    $sformatf("IRQ_STATUS in cycle %0d, the run ending in %0d", at,
+        psn_rtb_report::check_value(status[IRQ_W-1:0] & cause, early ? 0 : cause, $sformatf(
+                                    "IRQ_STATUS in cycle %0d, the run ending in %0d", at,
+                                    run.end_cycle));
+      end
+      2: begin
+        bit changed = good && !early;
+        apb.read(HREG_RB_COUNT, status, at);
+        psn_rtb_report::check_value(status, changed ? model.rb_count : run.rb_count_before,
+                                    $sformatf("RB_COUNT in cycle %0d, the run ending in %0d", at,
                                               run.end_cycle));
       end
-    end
-    if (run.end_known) begin
-      wait_until(run.end_cycle + model.latency + 40);
-      end_cycle = run.end_cycle;
+      default: begin
+        bit changed = good && !early;
+        apb.read(HREG_RB_CRC, status, at);
+        psn_rtb_report::check_value(status, changed ? model.rb_crc : run.rb_crc_before,
+                                    $sformatf("RB_CRC in cycle %0d, the run ending in %0d", at,
+                                              run.end_cycle));
+      end
+    endcase
+  endtask
 
-      // A lost return makes the host flush from the cycle after the failure, and the flush
-      // lasts at least MAX_RING_LATENCY cycles
-      if (run.error_code == RERR_RETURN_LOST)
-        apb.expect_read(HREG_STATUS, 32'd1 << HSTAT_FLUSHING, 32'd1 << HSTAT_FLUSHING |
-                        32'd1 << HSTAT_REPAIR, "host STATUS after the lost return",
-                        end_cycle + 1 + $urandom_range(max_latency - 8, model.latency + 41));
-    end else begin
-      longint unsigned limit = kind == RUN_READBACK ? run.last_return_cycle + 600 :
-          start + failure_bound + 2 * BUFFER_WORDS;
-      if (!irq_enable[IRQ_REPAIR_DONE] || !irq_enable[IRQ_REPAIR_ERR])
-        psn_rtb_report::setup_error("a run without a specified end needs both repair interrupts");
-      while (mon.irq_rise.size() == 0 && probe.cycle < limit) step();
-      step(model.latency + 40);
-      psn_rtb_report::check(mon.irq_rise.size() > 0, $sformatf("o_irq did not rise by cycle %0d",
-                                                               limit));
-      end_cycle = mon.irq_rise.size() > 0 ? mon.irq_rise[0] - 1 : limit;
-      psn_rtb_report::info($sformatf("run ended in cycle %0d, %0d cycles after the start",
-                                     end_cycle, end_cycle - start));
-    end
+  // End of a run: a register on the edge of its end, the interrupt, o_repair_fail, and
+  // everything the run sent and did
+  task automatic finish(psn_rtb_run_e kind, psn_rtb_prediction run, bit fail_before);
+    bit good = run.error_code == RERR_NONE;
+    bit refused_run = refusals.size() > 0;
+    bit [IRQ_W-1:0] irq_cause = good ? 4'h4 : 4'h8;
+    longint unsigned end_cycle = run.end_cycle;
+    longint unsigned rises[$];
 
-    // Interrupt and o_repair_fail
-    if ((irq_cause & irq_enable) != 0) compare_cycles("o_irq rise", mon.irq_rise, '{end_cycle + 1});
-    else psn_rtb_report::check_value(mon.irq_rise.size(), 0, "o_irq rises");
+    edge_read(kind, run, refused_run);
+    wait_until(end_cycle + model.latency + 40);
+
+    // A lost return makes the host flush from the cycle after the failure, and the flush
+    // lasts at least MAX_RING_LATENCY cycles
+    if (run.error_code == RERR_RETURN_LOST)
+      apb.expect_read(HREG_STATUS, 32'd1 << HSTAT_FLUSHING, 32'd1 << HSTAT_FLUSHING |
+                      32'd1 << HSTAT_REPAIR, "host STATUS after the lost return",
+                      end_cycle + 1 + $urandom_range(max_latency - 8, model.latency + 41));
+
+    // Interrupt: a refusal raises REPAIR_ERR three cycles after its access, the end of the
+    // run its own cause a cycle after the state
+    if (refused_run && irq_enable[IRQ_REPAIR_ERR]) rises.push_back(refusals[0] + 3);
+    else if ((irq_cause & irq_enable) != 0) rises.push_back(end_cycle + 1);
+    compare_cycles("o_irq rise", mon.irq_rise, rises);
+
+    // o_repair_fail
     if (good && fail_before) begin
       compare_cycles("o_repair_fail fall", mon.fail_fall, '{end_cycle});
       psn_rtb_report::check_value(mon.fail_rise.size(), 0, "o_repair_fail rises");

@@ -12,6 +12,8 @@ class psn_rtb_fuse;
   int timeout_word = -1;
   int stuck_word = -1;
   int unsigned stuck_cycles = 0;
+  // Answered at its latency even when the request has dropped before
+  int late_word = -1;
   longint unsigned release_at = 0;
 
   // Latencies of each word, drawn at load so that the model can take them
@@ -75,14 +77,14 @@ class psn_rtb_fuse;
         end
         WAIT: begin
           vif.data = $urandom;
-          if (!vif.req) begin
+          if (!vif.req && int'(read.addr) != late_word) begin
             psn_rtb_report::check(int'(read.addr) == timeout_word, $sformatf(
                                   "fuse request of word %0d dropped before its acknowledge",
                                   read.addr));
             reads.push_back(read);
             state = IDLE;
           end else begin
-            psn_rtb_report::check(vif.addr == read.addr, $sformatf(
+            psn_rtb_report::check(!vif.req || vif.addr == read.addr, $sformatf(
                                   "fuse address changed from %0d to %0d within a request",
                                   read.addr, vif.addr));
             if (int'(read.addr) != timeout_word && probe.cycle - read.request == latency) begin
@@ -101,6 +103,10 @@ class psn_rtb_fuse;
         end
         ACK: begin
           vif.data = $urandom;
+          if (held && vif.req)
+            psn_rtb_report::error($sformatf(
+                                  "fuse request raised while the acknowledge of word %0d is still high",
+                                  read.addr));
           if (probe.cycle == read.ack + 1)
             psn_rtb_report::check(!vif.req, $sformatf(
                                   "fuse request of word %0d not dropped in the cycle after its acknowledge",

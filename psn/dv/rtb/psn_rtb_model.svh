@@ -25,12 +25,14 @@ typedef struct {
   bit              answered;
 } psn_rtb_fuse_read_t;
 
-// Reset of one node alone (-1 none) from cycle on, inside the LOAD of a chain
+// Reset of one node alone (-1 none), low from cycle on for low cycles. A reset planned in a
+// chain's LOAD names the chain; one planned around the ENUM or an identity READ names -1.
 typedef struct {
   int              node;
   int              chain;
   longint unsigned cycle;
   bit              words_lost;
+  int unsigned     low;
 } psn_rtb_node_reset_t;
 
 typedef enum {
@@ -54,6 +56,9 @@ class psn_rtb_prediction;
   bit end_known;
   bit sends;
   int unsigned error_code;
+  // RB_COUNT and RB_CRC before and after the end of a readback
+  int unsigned rb_count_before;
+  bit [31:0] rb_crc_before;
 endclass
 
 class psn_rtb_model;
@@ -78,8 +83,9 @@ class psn_rtb_model;
   bit [MAX_CELLS-1:0] latches[2];
   bit [MAX_CELLS-1:0] results[2];
 
-  // Readback buffer as software sees it
+  // Readback buffer as software sees it, and the words written since reset
   bit [31:0] buffer[BUFFER_WORDS];
+  bit written[BUFFER_WORDS];
   int unsigned rb_count;
   bit [31:0] rb_crc;
   int unsigned records_applied;
@@ -89,11 +95,18 @@ class psn_rtb_model;
     this.max_latency = max_latency;
     records_applied = 0;
     load_map();
-    foreach (buffer[i]) buffer[i] = '0;
+    clear_buffer();
     for (int r = 0; r < 2; r++) begin
       cells[r] = '0;
       latches[r] = '0;
       results[r] = '0;
+    end
+  endfunction
+
+  function void clear_buffer();
+    foreach (buffer[i]) begin
+      buffer[i] = '0;
+      written[i] = 1'b0;
     end
   endfunction
 
@@ -287,15 +300,25 @@ class psn_rtb_model;
   // Fuse reads from the run's start. The array's latencies are its own draw: each
   // acknowledge comes ack_latency cycles after its request and falls low_delay cycles later.
   // The acknowledge of timeout_word never comes, and that of stuck_word does not fall in time.
-  // An acknowledge of the last run still high at the start falls in cycle held_low.
+  // An acknowledge of the last run still high at the start falls in cycle held_low; the first
+  // request waits for it and fails as a fall timeout when it is still high in q + timeout.
   function void predict_fuse(psn_rtb_prediction run, longint unsigned start, bit [31:0] image[$],
                              int timeout_word, int stuck_word, int unsigned timeout,
                              int unsigned ack_latency[BUFFER_WORDS],
                              int unsigned low_delay[BUFFER_WORDS], longint unsigned held_low,
                              output psn_rtb_record_t records[$]);
     int unsigned words = fuse_words(image);
-    longint unsigned request = held_low + 1 > start + 2 ? held_low + 1 : start + 2;
+    longint unsigned first = start + 2;
+    longint unsigned request = held_low + 1 > first ? held_low + 1 : first;
     run.error_code = check_image(image, records);
+    if (held_low > first + timeout) begin
+      run.error_code = RERR_FUSE_TIMEOUT;
+      run.end_cycle = first + timeout + 1;
+      run.end_known = 1'b1;
+      run.sends = 1'b0;
+      records_applied = 0;
+      return;
+    end
     if (timeout_word >= 0 && timeout_word < int'(words)) begin
       words = timeout_word + 1;
       run.error_code = RERR_FUSE_TIMEOUT;
@@ -345,24 +368,59 @@ class psn_rtb_model;
     run.error_code = code;
   endfunction
 
-  // ENUM, the identity READs and the node checks; 0 when a node check fails
+  // A node reset loses a word that is on the node's input from the cycle before the reset
+  // until the node runs again, the last one on the stage after the node
+  function bit word_lost(psn_rtb_word_t word, psn_rtb_node_reset_t node_reset);
+    longint unsigned at_node;
+    if (node_reset.node < 0) return 1'b0;
+    at_node = word.cycle + 2 * node_reset.node;
+    return at_node + 1 >= node_reset.cycle && at_node <= node_reset.cycle + node_reset.low + 1;
+  endfunction
+
+  // Frame from word first on lost in the ring: the controller waits for it until code 13
+  function bit frame_lost(psn_rtb_prediction run, int unsigned first,
+                          psn_rtb_node_reset_t node_reset);
+    for (int i = first; i < run.words.size(); i++) begin
+      if (!word_lost(run.words[i], node_reset)) continue;
+      run.last_word_cycle = run.words[$].cycle;
+      run.end_cycle = run.last_word_cycle + 2 * max_latency + 2;
+      run.end_known = 1'b1;
+      run.error_code = RERR_RETURN_LOST;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ENUM, the identity READs and the node checks; 0 when the run ends there. Every READ is
+  // sent, and the first failing chain's code shows after the last one has returned.
   function bit predict_identify(psn_rtb_prediction run, longint unsigned start,
-                                output longint unsigned cycle);
+                                psn_rtb_node_reset_t node_reset, output longint unsigned cycle);
+    int unsigned code = RERR_NONE;
+    longint unsigned enum_passed;
+    int unsigned first;
     cycle = start;
     run.enum_cycle = start;
     run.sends = 1'b1;
     run.error_code = RERR_NONE;
     frame32(run.words, cycle, header(FRAME_ENUM, 0, 0), 32'd0);
+    if (frame_lost(run, 0, node_reset)) return 1'b0;
+    enum_passed = run.words[$].cycle + 2 * (node_reset.node < 0 ? 0 : node_reset.node);
     cycle = wait_return(run);
+
     for (int c = 0; c < chains; c++) begin
       int unsigned node = node_of_chain[c];
+      longint unsigned slot_at_node = cycle + HDR_BITS / width + 2 * node;
+      bit reset_before = node_reset.node == int'(node) && node_reset.cycle > enum_passed &&
+          node_reset.cycle < slot_at_node;
+      first = run.words.size();
       frame32(run.words, cycle, header(FRAME_READ, node, NREG_ID), 32'd0);
-      if (node >= node_count || node_id[node] == 0) begin
-        finish_at_return(run, RERR_MISSING_NODE);
-        return 1'b0;
+      if (frame_lost(run, first, node_reset)) return 1'b0;
+      if (code == RERR_NONE) begin
+        if (node >= node_count || node_id[node] == 0 || reset_before) code = RERR_MISSING_NODE;
+        else if (node_id[node][7:0] != NODE_TYPE_REPAIR) code = RERR_NOT_REPAIR;
       end
-      if (node_id[node][7:0] != NODE_TYPE_REPAIR) begin
-        finish_at_return(run, RERR_NOT_REPAIR);
+      if (c == int'(chains) - 1 && code != RERR_NONE) begin
+        finish_at_return(run, code);
         return 1'b0;
       end
       cycle = wait_return(run);
@@ -453,7 +511,7 @@ class psn_rtb_model;
   function void predict_repair(psn_rtb_prediction run, longint unsigned start,
                                psn_rtb_record_t records[$], psn_rtb_node_reset_t node_reset);
     longint unsigned cycle;
-    if (!predict_identify(run, start, cycle)) begin
+    if (!predict_identify(run, start, node_reset, cycle)) begin
       records_applied = 0;
       return;
     end
@@ -475,14 +533,17 @@ class psn_rtb_model;
     records_applied = records.size();
   endfunction
 
-  // Readback from its ENUM: capture, recirculate and compress. Without overflow the buffer
-  // is written from two cycles after the last return and the run is done C + 2 N + 3 later.
+  // Readback from its ENUM: capture, recirculate and compress. The buffer is written from two
+  // cycles after the last return, and the run is done C + 2 N + 3 cycles later; an overflow
+  // fails it two cycles after the last return.
   function void predict_readback(psn_rtb_prediction run, longint unsigned start,
                                  psn_rtb_node_reset_t node_reset);
     longint unsigned cycle;
     psn_rtb_record_t records[$];
     bit [31:0] image[$];
-    if (!predict_identify(run, start, cycle)) return;
+    run.rb_count_before = rb_count;
+    run.rb_crc_before = rb_crc;
+    if (!predict_identify(run, start, node_reset, cycle)) return;
     for (int c = 0; c < int'(chains); c++) begin
       int unsigned node = node_of_chain[c];
       int port = repair_port(node);
@@ -499,24 +560,52 @@ class psn_rtb_model;
     end
     run.last_word_cycle = run.words[$].cycle;
     run.last_return_cycle = run.last_word_cycle + latency;
+    run.end_known = 1'b1;
 
     readback_records(records);
     if (records.size() > MAX_RECORDS) begin
       run.error_code = RERR_RB_OVERFLOW;
-      run.end_known = 1'b0;
+      run.end_cycle = run.last_return_cycle + 2;
       return;
     end
     build_image(records, image);
-    foreach (image[i]) buffer[i] = image[i];
+    foreach (image[i]) begin
+      buffer[i] = image[i];
+      written[i] = 1'b1;
+    end
     rb_count = records.size();
     rb_crc = image[$];
     run.end_cycle = run.last_return_cycle + 5 + chains + 2 * records.size();
+  endfunction
+
+  // Soft repair from its access cycle: the buffer is checked one word per cycle from start + 3,
+  // a failure on word k shows from start + 4 + k, and a good image sends its ENUM in
+  // start + 2 N + 8
+  function void predict_soft(psn_rtb_prediction run, longint unsigned start,
+                             psn_rtb_node_reset_t node_reset);
+    bit [31:0] image[$];
+    psn_rtb_record_t records[$];
+    int unsigned failed_word;
+    buffer_image(image);
+    run.error_code = check_image(image, records);
+    run.sends = run.error_code == RERR_NONE;
+    if (run.sends) begin
+      predict_repair(run, start + 2 * records.size() + 8, records, node_reset);
+      return;
+    end
+    failed_word = run.error_code == RERR_MAGIC ? 0 : run.error_code == RERR_COUNT ? 1 :
+        2 * buffer[1] + 2;
+    run.end_cycle = start + 4 + failed_word;
     run.end_known = 1'b1;
+    records_applied = 0;
   endfunction
 
   // The fuse reader writes every word it reads into the buffer
   function void fuse_read_into_buffer(bit [31:0] image[$], int unsigned words);
-    for (int i = 0; i < words && i < image.size(); i++) buffer[i] = image[i];
+    for (int i = 0; i < words && i < image.size(); i++) begin
+      buffer[i] = image[i];
+      written[i] = 1'b1;
+    end
   endfunction
 
   function void buffer_image(output bit [31:0] image[$]);

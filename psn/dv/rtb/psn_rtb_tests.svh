@@ -30,6 +30,12 @@ class psn_rtb_tests;
       "node_reset_other": node_reset_other();
       "err_ack_stuck": err_ack_stuck();
       "ack_held_last": ack_held_last();
+      "ack_held_timeout": ack_held_timeout();
+      "ack_rise_edge": ack_rise_edge();
+      "ack_fall_edge": ack_fall_edge();
+      "fuse_fail_buffer": fuse_fail_buffer();
+      "node_reset_enum": node_reset_identify(1'b1);
+      "node_reset_identify": node_reset_identify(1'b0);
       "unpaced": unpaced();
       "norepair": norepair();
       "node_missing": node_error(0, RERR_MISSING_NODE);
@@ -310,7 +316,7 @@ class psn_rtb_tests;
     psn_rtb_record_t first[$];
     psn_rtb_record_t second[$];
     psn_rtb_prediction run;
-    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0};
+    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0, 1};
     psn_rtb_word_t admitted[$];
     bit [31:0] image[$];
     bit [31:0] image_second[$];
@@ -357,8 +363,7 @@ class psn_rtb_tests;
 
     // Node 5 reset in its load long enough to lose a word: the CTRL READ never returns
     env.random_image(image_second, second, 70);
-    env.node_reset = '{5, 1, 0, 1'b1};
-    env.node_reset_low = env.width + 4;
+    env.node_reset = '{5, 1, 0, 1'b1, env.width + 4};
     env.repair(RUN_FUSE, image_second, 1'b0, -1, run);
     if (run.error_code != RERR_RETURN_LOST)
       psn_rtb_report::setup_error("the node reset should lose a return");
@@ -377,8 +382,7 @@ class psn_rtb_tests;
     int chain = $urandom_range(env.model.chains - 1, 0);
     quiet_start();
     env.random_image(image, records, 80);
-    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0};
-    env.node_reset_low = $urandom_range(3, 1);
+    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0, $urandom_range(3, 1)};
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
     if (run.error_code != RERR_NODE_RESET)
       psn_rtb_report::setup_error("the node reset should fail the run with code 14");
@@ -410,8 +414,7 @@ class psn_rtb_tests;
     do node = $urandom_range(env.model.node_count - 1, 0);
     while (node == int'(env.model.node_of_chain[chain]));
     env.random_image(image, records, 60);
-    env.node_reset = '{node, chain, 0, 1'b0};
-    env.node_reset_low = $urandom_range(3, 1);
+    env.node_reset = '{node, chain, 0, 1'b0, $urandom_range(3, 1)};
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
@@ -430,7 +433,7 @@ class psn_rtb_tests;
     env.mon.clear();
     env.chip_reset(1'b1);
     env.after_reset();
-    env.set_irq_enable(4'h4);
+    env.set_irq_enable(4'hC);
     env.refuse_bits = 3'($urandom_range(7, 1));
     env.repair(RUN_FUSE, image, 1'b1, -1, run);
     fuse_repair(records, 50);
@@ -450,7 +453,7 @@ class psn_rtb_tests;
     quiet_start();
     fuse_repair(records, 50);
     env.set_results(40);
-    env.set_irq_enable(4'h4);
+    env.set_irq_enable(4'hC);
     env.refuse_bits = 3'(1 << command);
     psn_rtb_report::info($sformatf("command bit %0d during a %s", command, kind.name()));
     if (kind == RUN_FUSE) env.random_image(image, records, 50);
@@ -470,7 +473,7 @@ class psn_rtb_tests;
     quiet_start();
     fuse_repair(records, 50);
     env.set_results(40);
-    env.set_irq_enable(4'h4);
+    env.set_irq_enable(4'hC);
     if (kind == RUN_FUSE) begin
       env.command_extra = 3'($urandom_range(3, 1) << 1);
       env.random_image(image, records, 50);
@@ -496,8 +499,7 @@ class psn_rtb_tests;
     env.set_results(40);
     env.repair(RUN_READBACK, none, 1'b0, -1, run);
     env.set_results(30);
-    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0};
-    env.node_reset_low = $urandom_range(3, 1);
+    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0, $urandom_range(3, 1)};
     env.repair(RUN_READBACK, none, 1'b0, -1, run);
     if (run.error_code != RERR_NODE_RESET)
       psn_rtb_report::setup_error("the node reset should fail the readback with code 14");
@@ -540,6 +542,150 @@ class psn_rtb_tests;
     psn_rtb_report::info($sformatf("held acknowledge falls %0d cycles after the next command",
                                    env.held_release));
     env.repair(RUN_FUSE, next_image, 1'b0, -1, run);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // The next run's first request waits for a held acknowledge: one that falls in the last
+  // allowed cycle, then one that falls a cycle too late and fails the run with code 7
+  task automatic ack_held_timeout();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned timeout = $urandom_range(64, 16);
+    quiet_start();
+    env.set_fuse_timeout(timeout);
+    for (int step = 0; step < 3; step++) begin
+      env.random_image(image, records, 50);
+      if (step < 2) begin
+        env.stuck_word = image.size() - 1;
+        env.stuck_cycles = 100_000;
+      end
+      if (step > 0) env.held_release = timeout + 1 + step;
+      env.repair(RUN_FUSE, image, 1'b0, -1, run);
+      if (step == 2 && run.error_code != RERR_FUSE_TIMEOUT)
+        psn_rtb_report::setup_error("the held acknowledge should fail the run with code 7");
+      if (step < 2 && run.error_code != RERR_NONE)
+        psn_rtb_report::setup_error("the held acknowledge should let the run pass");
+    end
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // An acknowledge that rises in the last cycle of FUSE_TIMEOUT, then one that rises a cycle
+  // later and is too late
+  task automatic ack_rise_edge();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned timeout = $urandom_range(64, 16);
+    quiet_start();
+    env.set_fuse_timeout(timeout);
+    env.random_image(image, records, 50);
+    env.rise_word = $urandom_range(image.size() - 1, 0);
+    env.rise_latency = timeout;
+    psn_rtb_report::info($sformatf("fuse word %0d acknowledged after %0d cycles", env.rise_word,
+                                   timeout));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_NONE)
+      psn_rtb_report::setup_error("an acknowledge in the last allowed cycle should pass");
+
+    env.random_image(image, records, 50);
+    env.late_word = $urandom_range(image.size() - 1, 0);
+    psn_rtb_report::info($sformatf("fuse word %0d acknowledged after %0d cycles", env.late_word,
+                                   timeout + 1));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_FUSE_TIMEOUT)
+      psn_rtb_report::setup_error("a late acknowledge should fail the run with code 7");
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // An acknowledge that falls in the last cycle of FUSE_TIMEOUT after its request dropped,
+  // then one that falls a cycle later
+  task automatic ack_fall_edge();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned timeout = $urandom_range(64, 16);
+    quiet_start();
+    env.set_fuse_timeout(timeout);
+    env.random_image(image, records, 50);
+    env.fall_word = $urandom_range(image.size() - 2, 0);
+    env.fall_delay = timeout + 1;
+    psn_rtb_report::info($sformatf("acknowledge of fuse word %0d falls %0d cycles after its request",
+                                   env.fall_word, timeout));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_NONE)
+      psn_rtb_report::setup_error("an acknowledge falling in the last allowed cycle should pass");
+
+    env.random_image(image, records, 50);
+    env.stuck_word = $urandom_range(image.size() - 2, 0);
+    env.stuck_cycles = timeout + 2;
+    psn_rtb_report::info($sformatf("acknowledge of fuse word %0d falls %0d cycles after its request",
+                                   env.stuck_word, timeout + 1));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_FUSE_TIMEOUT)
+      psn_rtb_report::setup_error("a late fall should fail the run with code 7");
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A fuse run that times out after reset leaves the words it read, and the later words read
+  // 0 as before; a soft repair then checks that image
+  task automatic fuse_fail_buffer();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    bit [31:0] none[$];
+    int unsigned word;
+    quiet_start();
+    env.set_fuse_timeout($urandom_range(64, 16));
+    do env.random_image(image, records, 50); while (records.size() == 0);
+    word = $urandom_range(image.size() - 2, 1);
+    env.repair(RUN_FUSE, image, 1'b0, word, run);
+    env.fuse.timeout_word = -1;
+    for (int i = word; i < image.size() + 2; i++)
+      env.apb.expect_read(HREG_RB_WINDOW + 12'(4 * i), 32'd0, '1, $sformatf(
+                          "buffer word %0d, never written, after a fuse timeout on word %0d", i,
+                          word));
+    env.repair(RUN_SOFT, none, 1'b0, -1, run);
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A node reset alone around the ENUM or an identity READ. The seed picks the case: the
+  // frame's words lost (code 13), a quiet reset of a repair node (code 8, or code 14 once its
+  // own READ has passed), or a quiet reset of a scan node, which changes nothing.
+  task automatic node_reset_identify(bit enum_frame);
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned seed = 0;
+    int unsigned node;
+    bit lost;
+    void'($value$plusargs("SEED=%d", seed));
+    quiet_start();
+    lost = seed % 3 == 0;
+    if (lost) node = $urandom_range(env.model.node_count - 1, 0);
+    else if (seed % 3 == 1) node = env.model.node_of_chain[$urandom_range(env.model.chains - 1, 0)];
+    else node = $urandom_range(3, 0);
+    env.random_image(image, records, 60);
+    env.node_reset = '{node, -1, 0, lost, lost ? 1 : $urandom_range(3, 1)};
+    env.node_reset_frame = enum_frame ? 0 : $urandom_range(env.model.chains, 1);
+    psn_rtb_report::info($sformatf("node %0d reset %s frame %0d of the identity step", node,
+                                   lost ? "on" : "after", env.node_reset_frame));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (lost && run.error_code != RERR_RETURN_LOST)
+      psn_rtb_report::setup_error("the node reset should lose a return");
+    if (!lost && node < 4 && run.error_code != RERR_NONE)
+      psn_rtb_report::setup_error("a quiet scan node reset should let the run pass");
+    if (!lost && node >= 4 && run.error_code != RERR_MISSING_NODE &&
+        run.error_code != RERR_NODE_RESET)
+      psn_rtb_report::setup_error("a quiet repair node reset should fail the run");
+    if (lost) env.wait_flush();
+
+    // The next run enumerates again
+    fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask
 
