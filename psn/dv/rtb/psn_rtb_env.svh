@@ -42,6 +42,11 @@ class psn_rtb_env;
   psn_rtb_node_reset_t node_reset = '{-1, -1, 0, 1'b0, 1};
   int unsigned node_reset_frame = 0;
 
+  // The automatic start comes while the next run is active, and the fuse array answers no
+  // faster than min_ack_latency cycles
+  bit auto_refused = 1'b0;
+  int unsigned min_ack_latency = 0;
+
   // Access cycles of the refused commands of the current run
   longint unsigned refusals[$];
 
@@ -449,6 +454,8 @@ class psn_rtb_env;
   // Fuse array settings of the next run, after its latencies are drawn
   function void fuse_plans(bit [31:0] image[$]);
     fuse.load(image);
+    foreach (fuse.ack_latency[i])
+      if (fuse.ack_latency[i] < min_ack_latency) fuse.ack_latency[i] = min_ack_latency;
     if (rise_word >= 0) fuse.ack_latency[rise_word] = rise_latency;
     if (fall_word >= 0) begin
       fuse.hold_ack = 1'b1;
@@ -534,6 +541,18 @@ class psn_rtb_env;
       expect_status_at(start + 2, REPAIR_RUNNING, 1'b1, "as the run starts with a refusal");
     end
 
+    // The strap's start at the end of the first flush, refused because the run is active
+    if (auto_refused) begin
+      longint unsigned at = reset_end + max_latency + 1;
+      if (auto_start || probe.cycle + 1 >= at || run.end_cycle < at + 5)
+        psn_rtb_report::setup_error("the automatic start does not meet the run");
+      refusals.push_back(at);
+      psn_rtb_report::info($sformatf("automatic start in cycle %0d during the run", at));
+      if ($urandom_range(1, 0))
+        expect_status_at(at + 1, REPAIR_RUNNING, 1'b0, "after the refused automatic start");
+      else expect_status_at(at + 2, REPAIR_RUNNING, 1'b1, "after the refused automatic start");
+    end
+
     if (refuse_late) begin
       longint unsigned first = probe.cycle + 2 > run.enum_cycle ? probe.cycle + 2 : run.enum_cycle;
       longint unsigned last = run.end_cycle - 8;
@@ -568,6 +587,8 @@ class psn_rtb_env;
     rise_word = -1;
     fall_word = -1;
     late_word = -1;
+    auto_refused = 1'b0;
+    min_ack_latency = 0;
     fuse.stuck_word = -1;
     fuse.late_word = -1;
     node_reset.node = -1;

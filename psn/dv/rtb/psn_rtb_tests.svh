@@ -21,6 +21,7 @@ class psn_rtb_tests;
       "reset_load": reset_load();
       "node_reset_load": node_reset_load();
       "auto_command": auto_command();
+      "auto_refused": auto_refused();
       "refuse_fuse": refuse_command(RCMD_FUSE_BIT);
       "refuse_readback": refuse_command(RCMD_READBACK_BIT);
       "refuse_soft": refuse_command(RCMD_SOFT_BIT);
@@ -436,6 +437,28 @@ class psn_rtb_tests;
     env.set_irq_enable(4'hC);
     env.refuse_bits = 3'($urandom_range(7, 1));
     env.repair(RUN_FUSE, image, 1'b1, -1, run);
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A command written during the first flush after reset starts its run, so the strap's
+  // automatic start at the end of the flush is refused
+  task automatic auto_refused();
+    bit [31:0] image[$];
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    env.set_ring(2);
+    env.preset_chains();
+    env.random_image(image, records, 60);
+    env.fuse.load(image);
+    env.fuse.timeout_word = -1;
+    env.mon.clear();
+    env.chip_reset(1'b1);
+    env.after_reset();
+    do env.random_image(image, records, 60); while (records.size() < 4);
+    env.auto_refused = 1'b1;
+    env.min_ack_latency = 12;
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask
