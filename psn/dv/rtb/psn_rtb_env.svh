@@ -24,8 +24,7 @@ class psn_rtb_env;
   int stuck_word = -1;
   int unsigned stuck_cycles = 0;
 
-  // Cycles from the command to the fall of a held acknowledge, at least 2 because the fuse
-  // array has already acted on the cycle in which the command write returns
+  // Cycles from the command's access to the fall of a held acknowledge
   int held_release = -1;
 
   // Fuse words answered at the edges of FUSE_TIMEOUT: an acknowledge that rises after
@@ -491,8 +490,19 @@ class psn_rtb_env;
       fuse.timeout_word = timeout_word;
       fuse.stuck_word = stuck_word;
       fuse.stuck_cycles = stuck_cycles != 0 ? stuck_cycles : fuse_timeout + 8;
-      apb.write(HREG_REPAIR_CMD, command_bit(kind) | 32'(command_extra), start);
-      if (held_release >= 0) fuse.release_at = start + held_release;
+      if (held_release >= 0) begin
+        bit [31:0] rdata;
+        bit slverr;
+        longint unsigned at = probe.cycle + 2 + $urandom_range(2, 0);
+
+        // The fall is planned before the write, so that it can come in the access cycle
+        fuse.release_at = at + held_release;
+        apb.transfer(1'b1, HREG_REPAIR_CMD, command_bit(kind) | 32'(command_extra), rdata,
+                     slverr, start, at);
+        psn_rtb_report::check(!slverr, "REPAIR_CMD write answered with PSLVERR");
+      end else begin
+        apb.write(HREG_REPAIR_CMD, command_bit(kind) | 32'(command_extra), start);
+      end
       if (command_extra != 0) refusals.push_back(start);
     end
 

@@ -548,23 +548,30 @@ class psn_rtb_tests;
   endtask
 
   // The acknowledge of an image's last word still high when the next run starts: the run
-  // ends without it, and the next run's first request waits for it to fall
+  // ends without it, and the next run's first request waits for it to fall. It falls in the
+  // cycle before the first request is due, in the cycle it is due, and at random.
   task automatic ack_held_last();
     psn_rtb_record_t records[$];
     psn_rtb_prediction run;
     bit [31:0] image[$];
-    bit [31:0] next_image[$];
+    int unsigned release_after[3] = '{1, 2, $urandom_range(12, 0)};
     quiet_start();
     env.random_image(image, records, 50);
     env.stuck_word = image.size() - 1;
     env.stuck_cycles = 100_000;
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
-    psn_rtb_report::check(env.fuse.vif.ack, "acknowledge of the last word held after the run");
-    env.random_image(next_image, records, 50);
-    env.held_release = $urandom_range(12, 2);
-    psn_rtb_report::info($sformatf("held acknowledge falls %0d cycles after the next command",
-                                   env.held_release));
-    env.repair(RUN_FUSE, next_image, 1'b0, -1, run);
+    foreach (release_after[i]) begin
+      psn_rtb_report::check(env.fuse.vif.ack, "acknowledge of the last word held after the run");
+      env.random_image(image, records, 50);
+      if (i < 2) begin
+        env.stuck_word = image.size() - 1;
+        env.stuck_cycles = 100_000;
+      end
+      env.held_release = release_after[i];
+      psn_rtb_report::info($sformatf("held acknowledge falls %0d cycles after the next command",
+                                     env.held_release));
+      env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    end
     check_host_idle(SRC_PINS);
   endtask
 
