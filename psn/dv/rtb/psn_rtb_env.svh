@@ -604,6 +604,30 @@ class psn_rtb_env;
     node_reset.node = -1;
   endfunction
 
+  // One word of a readback's new image read in the cycle it is written (the old word) or the
+  // cycle after (the new word), chosen among the words that change and leave time for the
+  // read on the run's end
+  task automatic buffer_edge_read(psn_rtb_prediction run);
+    longint unsigned cycles[$];
+    int unsigned words[$];
+    bit early = $urandom_range(1, 0);
+    string when = early ? "in the cycle of its write" : "in the cycle after its write";
+    int unsigned pick;
+    for (int i = 0; i < 2 * model.rb_count + 3; i++) begin
+      longint unsigned at = model.buffer_write_cycle(run.last_return_cycle, i) + (early ? 0 : 1);
+      if (!run.written_before[i] || run.buffer_before[i] == model.buffer[i]) continue;
+      if (at <= probe.cycle || at + 4 > run.end_cycle) continue;
+      cycles.push_back(at);
+      words.push_back(i);
+    end
+    if (words.size() == 0) return;
+    pick = $urandom_range(words.size() - 1, 0);
+    apb.expect_read(HREG_RB_WINDOW + 12'(4 * words[pick]), early ?
+                    run.buffer_before[words[pick]] : model.buffer[words[pick]], '1, $sformatf(
+                    "buffer word %0d read in cycle %0d, %s", words[pick], cycles[pick], when),
+                    cycles[pick]);
+  endtask
+
   // One register read on the edge of the run's end, the cycle before it or the cycle of it
   task automatic edge_read(psn_rtb_run_e kind, psn_rtb_prediction run, bit refused_run);
     bit good = run.error_code == RERR_NONE;
@@ -665,6 +689,7 @@ class psn_rtb_env;
     longint unsigned end_cycle = run.end_cycle;
     longint unsigned rises[$];
 
+    if (kind == RUN_READBACK && good) buffer_edge_read(run);
     edge_read(kind, run, refused_run);
     wait_until(end_cycle + model.latency + 40);
 

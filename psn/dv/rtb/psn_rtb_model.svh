@@ -56,9 +56,11 @@ class psn_rtb_prediction;
   bit end_known;
   bit sends;
   int unsigned error_code;
-  // RB_COUNT and RB_CRC before and after the end of a readback
+  // RB_COUNT, RB_CRC and the buffer before a readback
   int unsigned rb_count_before;
   bit [31:0] rb_crc_before;
+  bit [31:0] buffer_before[BUFFER_WORDS];
+  bit written_before[BUFFER_WORDS];
 endclass
 
 class psn_rtb_model;
@@ -543,6 +545,8 @@ class psn_rtb_model;
     bit [31:0] image[$];
     run.rb_count_before = rb_count;
     run.rb_crc_before = rb_crc;
+    run.buffer_before = buffer;
+    run.written_before = written;
     if (!predict_identify(run, start, node_reset, cycle)) return;
     for (int c = 0; c < int'(chains); c++) begin
       int unsigned node = node_of_chain[c];
@@ -576,6 +580,15 @@ class psn_rtb_model;
     rb_count = records.size();
     rb_crc = image[$];
     run.end_cycle = run.last_return_cycle + 5 + chains + 2 * records.size();
+  endfunction
+
+  // Cycle in which a readback ending in d writes buffer word i: magic and count, then one idle
+  // cycle ahead of each chain's records, and the CRC
+  function longint unsigned buffer_write_cycle(longint unsigned d, int unsigned i);
+    int unsigned n = buffer[1];
+    if (i < 2) return d + 2 + i;
+    if (i == 2 * n + 2) return d + 4 + chains + 2 * n;
+    return d + 3 + i + buffer[2+2*((i-2)/2)][3:0];
   endfunction
 
   // Soft repair from its access cycle: the buffer is checked one word per cycle from start + 3,

@@ -693,6 +693,7 @@ class psn_rtb_tests;
     int unsigned seed = 0;
     int unsigned node;
     bit lost;
+    string where;
     void'($value$plusargs("SEED=%d", seed));
     quiet_start();
     lost = seed % 3 == 0;
@@ -702,8 +703,9 @@ class psn_rtb_tests;
     env.random_image(image, records, 60);
     env.node_reset = '{node, -1, 0, lost, lost ? 1 : $urandom_range(3, 1)};
     env.node_reset_frame = enum_frame ? 0 : $urandom_range(env.model.chains, 1);
+    where = lost ? "on" : "after";
     psn_rtb_report::info($sformatf("node %0d reset %s frame %0d of the identity step", node,
-                                   lost ? "on" : "after", env.node_reset_frame));
+                                   where, env.node_reset_frame));
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
     if (lost && run.error_code != RERR_RETURN_LOST)
       psn_rtb_report::setup_error("the node reset should lose a return");
