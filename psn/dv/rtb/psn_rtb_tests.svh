@@ -852,6 +852,9 @@ class psn_rtb_tests;
       env.expect_status(REPAIR_FAILED, RERR_NOT_BUILT);
       env.apb.expect_read(HREG_IRQ_STATUS, 32'h8, 32'hC, "IRQ_STATUS after a refused command");
       psn_rtb_report::check(env.probe.repair_fail && env.probe.irq, "o_repair_fail and o_irq high");
+      if (env.mon.irq_rise.size() > 0)
+        psn_rtb_report::info($sformatf("o_irq rose %0d cycles after the command",
+                                       env.mon.irq_rise[0] - access_cycle));
       psn_rtb_report::check(env.mon.irq_rise.size() == 1 && env.mon.irq_rise[0] > access_cycle &&
                             env.mon.irq_rise[0] <= access_cycle + 8,
                             $sformatf("o_irq should rise once within 8 cycles of the command in cycle %0d",
