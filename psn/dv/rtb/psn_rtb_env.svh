@@ -21,6 +21,7 @@ class psn_rtb_env;
   // runs, a fuse word whose acknowledge stays high, and a reset of one node
   bit [2:0] command_extra = '0;
   bit [2:0] refuse_bits = '0;
+  bit refuse_last = 1'b0;
   int stuck_word = -1;
   int unsigned stuck_cycles = 0;
 
@@ -535,6 +536,7 @@ class psn_rtb_env;
     if (refuse_bits != 0) begin
       if (!run.sends) psn_rtb_report::setup_error("a refused command needs a run that sends");
       if (auto_start) refuse(start, run);
+      else if (refuse_last) refuse_late = 1'b1;
       else if ($urandom_range(1, 0)) refuse_early = 1'b1;
       else refuse_late = 1'b1;
     end
@@ -563,7 +565,11 @@ class psn_rtb_env;
       else expect_status_at(at + 2, REPAIR_RUNNING, 1'b1, "after the refused automatic start");
     end
 
-    if (refuse_late) begin
+    // The last cycle in which a command is refused: REPAIR_STATUS shows running in the cycle
+    // after the access, the cycle before the end
+    if (refuse_late && refuse_last) begin
+      refuse(run.end_cycle - 2, run);
+    end else if (refuse_late) begin
       longint unsigned first = probe.cycle + 2 > run.enum_cycle ? probe.cycle + 2 : run.enum_cycle;
       longint unsigned last = run.end_cycle - 8;
       refuse(first >= last ? first : first + $urandom_range(last - first, 0), run);
@@ -591,6 +597,7 @@ class psn_rtb_env;
   function void clear_plans();
     command_extra = '0;
     refuse_bits = '0;
+    refuse_last = 1'b0;
     stuck_word = -1;
     stuck_cycles = 0;
     held_release = -1;
@@ -636,8 +643,10 @@ class psn_rtb_env;
     bit [31:0] status;
     longint unsigned at;
 
-    // The interrupt cause comes a cycle after the state, and a refused run has REPAIR_ERR set
+    // The interrupt cause comes a cycle after the state, and a refused run has REPAIR_ERR set.
+    // A command written just before the end leaves only the cycle of the end.
     if (choice == 1 && !good && refused_run) choice = 0;
+    if (probe.cycle + 1 >= run.end_cycle) early = 1'b0;
     at = run.end_cycle + (choice == 1 ? 1 : 0) - (early ? 1 : 0);
     if (probe.cycle >= at) begin
       psn_rtb_report::setup_error($sformatf("edge read in cycle %0d is too late", at));

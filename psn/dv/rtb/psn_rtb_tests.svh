@@ -25,6 +25,7 @@ class psn_rtb_tests;
       "refuse_fuse": refuse_command(RCMD_FUSE_BIT);
       "refuse_readback": refuse_command(RCMD_READBACK_BIT);
       "refuse_soft": refuse_command(RCMD_SOFT_BIT);
+      "refuse_last": refuse_last();
       "poweron_readback_soft": poweron_readback_soft();
       "command_bits": command_bits();
       "node_reset_readback": node_reset_readback();
@@ -483,6 +484,30 @@ class psn_rtb_tests;
     env.repair(kind, image, 1'b0, -1, run);
 
     // The next run clears the refusal
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A command written two cycles before the run ends, the last cycle in which it is refused.
+  // The run's kind follows the seed.
+  task automatic refuse_last();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned seed = 0;
+    psn_rtb_run_e kind;
+    void'($value$plusargs("SEED=%d", seed));
+    kind = psn_rtb_run_e'(seed % 3);
+    quiet_start();
+    fuse_repair(records, 50);
+    env.set_results(40);
+    env.set_irq_enable(4'hC);
+    env.refuse_bits = 3'($urandom_range(7, 1));
+    env.refuse_last = 1'b1;
+    psn_rtb_report::info($sformatf("command 0x%0h at the end of a %s", env.refuse_bits,
+                                   kind.name()));
+    if (kind == RUN_FUSE) env.random_image(image, records, 50);
+    env.repair(kind, image, 1'b0, -1, run);
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask

@@ -4,9 +4,10 @@ psn_rtop_seeds = $(foreach test,$(1),$(addprefix $(test).,$(2)))
 
 PSN_RTOP_REPAIR_TESTS := poweron command readback soft scan_active err_magic err_count err_crc \
   err_order err_duplicate err_range err_timeout reset_load node_reset_load auto_command \
-  auto_refused refuse_fuse refuse_readback refuse_soft command_bits poweron_readback_soft \
-  node_reset_readback node_reset_other err_ack_stuck ack_held_last ack_held_timeout \
-  ack_rise_edge ack_fall_edge fuse_fail_buffer node_reset_enum node_reset_identify unpaced
+  auto_refused refuse_fuse refuse_readback refuse_soft refuse_last command_bits \
+  poweron_readback_soft node_reset_readback node_reset_other err_ack_stuck ack_held_last \
+  ack_held_timeout ack_rise_edge ack_fall_edge fuse_fail_buffer node_reset_enum \
+  node_reset_identify unpaced
 
 PSN_RTOP_WIDE_TESTS := $(call psn_rtop_seeds,node_missing node_not_repair rb_overflow,1 2 3)
 
