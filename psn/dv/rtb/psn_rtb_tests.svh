@@ -21,15 +21,23 @@ class psn_rtb_tests;
       "reset_load": reset_load();
       "node_reset_load": node_reset_load();
       "auto_command": auto_command();
+      "auto_refused": auto_refused();
       "refuse_fuse": refuse_command(RCMD_FUSE_BIT);
       "refuse_readback": refuse_command(RCMD_READBACK_BIT);
       "refuse_soft": refuse_command(RCMD_SOFT_BIT);
+      "refuse_last": refuse_last();
       "poweron_readback_soft": poweron_readback_soft();
       "command_bits": command_bits();
       "node_reset_readback": node_reset_readback();
       "node_reset_other": node_reset_other();
       "err_ack_stuck": err_ack_stuck();
       "ack_held_last": ack_held_last();
+      "ack_held_timeout": ack_held_timeout();
+      "ack_rise_edge": ack_rise_edge();
+      "ack_fall_edge": ack_fall_edge();
+      "fuse_fail_buffer": fuse_fail_buffer();
+      "node_reset_enum": node_reset_identify(1'b1);
+      "node_reset_identify": node_reset_identify(1'b0);
       "unpaced": unpaced();
       "norepair": norepair();
       "node_missing": node_error(0, RERR_MISSING_NODE);
@@ -310,7 +318,7 @@ class psn_rtb_tests;
     psn_rtb_record_t first[$];
     psn_rtb_record_t second[$];
     psn_rtb_prediction run;
-    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0};
+    psn_rtb_node_reset_t none = '{-1, -1, 0, 1'b0, 1};
     psn_rtb_word_t admitted[$];
     bit [31:0] image[$];
     bit [31:0] image_second[$];
@@ -357,8 +365,7 @@ class psn_rtb_tests;
 
     // Node 5 reset in its load long enough to lose a word: the CTRL READ never returns
     env.random_image(image_second, second, 70);
-    env.node_reset = '{5, 1, 0, 1'b1};
-    env.node_reset_low = env.width + 4;
+    env.node_reset = '{5, 1, 0, 1'b1, env.width + 4};
     env.repair(RUN_FUSE, image_second, 1'b0, -1, run);
     if (run.error_code != RERR_RETURN_LOST)
       psn_rtb_report::setup_error("the node reset should lose a return");
@@ -377,8 +384,7 @@ class psn_rtb_tests;
     int chain = $urandom_range(env.model.chains - 1, 0);
     quiet_start();
     env.random_image(image, records, 80);
-    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0};
-    env.node_reset_low = $urandom_range(3, 1);
+    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0, $urandom_range(3, 1)};
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
     if (run.error_code != RERR_NODE_RESET)
       psn_rtb_report::setup_error("the node reset should fail the run with code 14");
@@ -410,8 +416,7 @@ class psn_rtb_tests;
     do node = $urandom_range(env.model.node_count - 1, 0);
     while (node == int'(env.model.node_of_chain[chain]));
     env.random_image(image, records, 60);
-    env.node_reset = '{node, chain, 0, 1'b0};
-    env.node_reset_low = $urandom_range(3, 1);
+    env.node_reset = '{node, chain, 0, 1'b0, $urandom_range(3, 1)};
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
@@ -430,9 +435,31 @@ class psn_rtb_tests;
     env.mon.clear();
     env.chip_reset(1'b1);
     env.after_reset();
-    env.set_irq_enable(4'h4);
+    env.set_irq_enable(4'hC);
     env.refuse_bits = 3'($urandom_range(7, 1));
     env.repair(RUN_FUSE, image, 1'b1, -1, run);
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A command written during the first flush after reset starts its run, so the strap's
+  // automatic start at the end of the flush is refused
+  task automatic auto_refused();
+    bit [31:0] image[$];
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    env.set_ring(2);
+    env.preset_chains();
+    env.random_image(image, records, 60);
+    env.fuse.load(image);
+    env.fuse.timeout_word = -1;
+    env.mon.clear();
+    env.chip_reset(1'b1);
+    env.after_reset();
+    do env.random_image(image, records, 60); while (records.size() < 4);
+    env.auto_refused = 1'b1;
+    env.min_ack_latency = 12;
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask
@@ -450,13 +477,37 @@ class psn_rtb_tests;
     quiet_start();
     fuse_repair(records, 50);
     env.set_results(40);
-    env.set_irq_enable(4'h4);
+    env.set_irq_enable(4'hC);
     env.refuse_bits = 3'(1 << command);
     psn_rtb_report::info($sformatf("command bit %0d during a %s", command, kind.name()));
     if (kind == RUN_FUSE) env.random_image(image, records, 50);
     env.repair(kind, image, 1'b0, -1, run);
 
     // The next run clears the refusal
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A command written two cycles before the run ends, the last cycle in which it is refused.
+  // The run's kind follows the seed.
+  task automatic refuse_last();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned seed = 0;
+    psn_rtb_run_e kind;
+    void'($value$plusargs("SEED=%d", seed));
+    kind = psn_rtb_run_e'(seed % 3);
+    quiet_start();
+    fuse_repair(records, 50);
+    env.set_results(40);
+    env.set_irq_enable(4'hC);
+    env.refuse_bits = 3'($urandom_range(7, 1));
+    env.refuse_last = 1'b1;
+    psn_rtb_report::info($sformatf("command 0x%0h at the end of a %s", env.refuse_bits,
+                                   kind.name()));
+    if (kind == RUN_FUSE) env.random_image(image, records, 50);
+    env.repair(kind, image, 1'b0, -1, run);
     fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask
@@ -470,7 +521,7 @@ class psn_rtb_tests;
     quiet_start();
     fuse_repair(records, 50);
     env.set_results(40);
-    env.set_irq_enable(4'h4);
+    env.set_irq_enable(4'hC);
     if (kind == RUN_FUSE) begin
       env.command_extra = 3'($urandom_range(3, 1) << 1);
       env.random_image(image, records, 50);
@@ -496,8 +547,7 @@ class psn_rtb_tests;
     env.set_results(40);
     env.repair(RUN_READBACK, none, 1'b0, -1, run);
     env.set_results(30);
-    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0};
-    env.node_reset_low = $urandom_range(3, 1);
+    env.node_reset = '{env.model.node_of_chain[chain], chain, 0, 1'b0, $urandom_range(3, 1)};
     env.repair(RUN_READBACK, none, 1'b0, -1, run);
     if (run.error_code != RERR_NODE_RESET)
       psn_rtb_report::setup_error("the node reset should fail the readback with code 14");
@@ -523,23 +573,176 @@ class psn_rtb_tests;
   endtask
 
   // The acknowledge of an image's last word still high when the next run starts: the run
-  // ends without it, and the next run's first request waits for it to fall
+  // ends without it, and the next run's first request waits for it to fall. It falls in the
+  // cycle before the first request is due, in the cycle it is due, and at random.
   task automatic ack_held_last();
     psn_rtb_record_t records[$];
     psn_rtb_prediction run;
     bit [31:0] image[$];
-    bit [31:0] next_image[$];
+    int unsigned release_after[3] = '{1, 2, $urandom_range(12, 0)};
     quiet_start();
     env.random_image(image, records, 50);
     env.stuck_word = image.size() - 1;
     env.stuck_cycles = 100_000;
     env.repair(RUN_FUSE, image, 1'b0, -1, run);
-    psn_rtb_report::check(env.fuse.vif.ack, "acknowledge of the last word held after the run");
-    env.random_image(next_image, records, 50);
-    env.held_release = $urandom_range(12, 2);
-    psn_rtb_report::info($sformatf("held acknowledge falls %0d cycles after the next command",
-                                   env.held_release));
-    env.repair(RUN_FUSE, next_image, 1'b0, -1, run);
+    foreach (release_after[i]) begin
+      psn_rtb_report::check(env.fuse.vif.ack, "acknowledge of the last word held after the run");
+      env.random_image(image, records, 50);
+      if (i < 2) begin
+        env.stuck_word = image.size() - 1;
+        env.stuck_cycles = 100_000;
+      end
+      env.held_release = release_after[i];
+      psn_rtb_report::info($sformatf("held acknowledge falls %0d cycles after the next command",
+                                     env.held_release));
+      env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    end
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // The next run's first request waits for a held acknowledge: one that falls in the last
+  // allowed cycle, then one that falls a cycle too late and fails the run with code 7
+  task automatic ack_held_timeout();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned timeout = $urandom_range(64, 16);
+    quiet_start();
+    env.set_fuse_timeout(timeout);
+    for (int step = 0; step < 3; step++) begin
+      env.random_image(image, records, 50);
+      if (step < 2) begin
+        env.stuck_word = image.size() - 1;
+        env.stuck_cycles = 100_000;
+      end
+      if (step > 0) env.held_release = timeout + 1 + step;
+      env.repair(RUN_FUSE, image, 1'b0, -1, run);
+      if (step == 2 && run.error_code != RERR_FUSE_TIMEOUT)
+        psn_rtb_report::setup_error("the held acknowledge should fail the run with code 7");
+      if (step < 2 && run.error_code != RERR_NONE)
+        psn_rtb_report::setup_error("the held acknowledge should let the run pass");
+    end
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // An acknowledge that rises in the last cycle of FUSE_TIMEOUT, then one that rises a cycle
+  // later and is too late
+  task automatic ack_rise_edge();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned timeout = $urandom_range(64, 16);
+    quiet_start();
+    env.set_fuse_timeout(timeout);
+    env.random_image(image, records, 50);
+    env.rise_word = $urandom_range(image.size() - 1, 0);
+    env.rise_latency = timeout;
+    psn_rtb_report::info($sformatf("fuse word %0d acknowledged after %0d cycles", env.rise_word,
+                                   timeout));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_NONE)
+      psn_rtb_report::setup_error("an acknowledge in the last allowed cycle should pass");
+
+    env.random_image(image, records, 50);
+    env.late_word = $urandom_range(image.size() - 1, 0);
+    psn_rtb_report::info($sformatf("fuse word %0d acknowledged after %0d cycles", env.late_word,
+                                   timeout + 1));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_FUSE_TIMEOUT)
+      psn_rtb_report::setup_error("a late acknowledge should fail the run with code 7");
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // An acknowledge that falls in the last cycle of FUSE_TIMEOUT after its request dropped,
+  // then one that falls a cycle later
+  task automatic ack_fall_edge();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned timeout = $urandom_range(64, 16);
+    quiet_start();
+    env.set_fuse_timeout(timeout);
+    env.random_image(image, records, 50);
+    env.fall_word = $urandom_range(image.size() - 2, 0);
+    env.fall_delay = timeout + 1;
+    psn_rtb_report::info($sformatf("acknowledge of fuse word %0d falls %0d cycles after its request",
+                                   env.fall_word, timeout));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_NONE)
+      psn_rtb_report::setup_error("an acknowledge falling in the last allowed cycle should pass");
+
+    env.random_image(image, records, 50);
+    env.stuck_word = $urandom_range(image.size() - 2, 0);
+    env.stuck_cycles = timeout + 2;
+    psn_rtb_report::info($sformatf("acknowledge of fuse word %0d falls %0d cycles after its request",
+                                   env.stuck_word, timeout + 1));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (run.error_code != RERR_FUSE_TIMEOUT)
+      psn_rtb_report::setup_error("a late fall should fail the run with code 7");
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A fuse run that times out after reset leaves the words it read, and the later words read
+  // 0 as before; a soft repair then checks that image
+  task automatic fuse_fail_buffer();
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    bit [31:0] none[$];
+    int unsigned word;
+    quiet_start();
+    env.set_fuse_timeout($urandom_range(64, 16));
+    do env.random_image(image, records, 50); while (records.size() == 0);
+    word = $urandom_range(image.size() - 2, 1);
+    env.repair(RUN_FUSE, image, 1'b0, word, run);
+    env.fuse.timeout_word = -1;
+    for (int i = word; i < image.size() + 2; i++)
+      env.apb.expect_read(HREG_RB_WINDOW + 12'(4 * i), 32'd0, '1, $sformatf(
+                          "buffer word %0d, never written, after a fuse timeout on word %0d", i,
+                          word));
+    env.repair(RUN_SOFT, none, 1'b0, -1, run);
+    fuse_repair(records, 50);
+    check_host_idle(SRC_PINS);
+  endtask
+
+  // A node reset alone around the ENUM or an identity READ. The seed picks the case: the
+  // frame's words lost (code 13), a quiet reset of a repair node (code 8, or code 14 once its
+  // own READ has passed), or a quiet reset of a scan node, which changes nothing.
+  task automatic node_reset_identify(bit enum_frame);
+    psn_rtb_record_t records[$];
+    psn_rtb_prediction run;
+    bit [31:0] image[$];
+    int unsigned seed = 0;
+    int unsigned node;
+    bit lost;
+    string where;
+    void'($value$plusargs("SEED=%d", seed));
+    quiet_start();
+    lost = seed % 3 == 0;
+    if (lost) node = $urandom_range(env.model.node_count - 1, 0);
+    else if (seed % 3 == 1) node = env.model.node_of_chain[$urandom_range(env.model.chains - 1, 0)];
+    else node = $urandom_range(3, 0);
+    env.random_image(image, records, 60);
+    env.node_reset = '{node, -1, 0, lost, lost ? 1 : $urandom_range(3, 1)};
+    env.node_reset_frame = enum_frame ? 0 : $urandom_range(env.model.chains, 1);
+    where = lost ? "on" : "after";
+    psn_rtb_report::info($sformatf("node %0d reset %s frame %0d of the identity step", node,
+                                   where, env.node_reset_frame));
+    env.repair(RUN_FUSE, image, 1'b0, -1, run);
+    if (lost && run.error_code != RERR_RETURN_LOST)
+      psn_rtb_report::setup_error("the node reset should lose a return");
+    if (!lost && node < 4 && run.error_code != RERR_NONE)
+      psn_rtb_report::setup_error("a quiet scan node reset should let the run pass");
+    if (!lost && node >= 4 && run.error_code != RERR_MISSING_NODE &&
+        run.error_code != RERR_NODE_RESET)
+      psn_rtb_report::setup_error("a quiet repair node reset should fail the run");
+    if (lost) env.wait_flush();
+
+    // The next run enumerates again
+    fuse_repair(records, 50);
     check_host_idle(SRC_PINS);
   endtask
 
@@ -674,6 +877,9 @@ class psn_rtb_tests;
       env.expect_status(REPAIR_FAILED, RERR_NOT_BUILT);
       env.apb.expect_read(HREG_IRQ_STATUS, 32'h8, 32'hC, "IRQ_STATUS after a refused command");
       psn_rtb_report::check(env.probe.repair_fail && env.probe.irq, "o_repair_fail and o_irq high");
+      if (env.mon.irq_rise.size() > 0)
+        psn_rtb_report::info($sformatf("o_irq rose %0d cycles after the command",
+                                       env.mon.irq_rise[0] - access_cycle));
       psn_rtb_report::check(env.mon.irq_rise.size() == 1 && env.mon.irq_rise[0] > access_cycle &&
                             env.mon.irq_rise[0] <= access_cycle + 8,
                             $sformatf("o_irq should rise once within 8 cycles of the command in cycle %0d",
