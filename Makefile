@@ -214,7 +214,7 @@ mutants:
 	    result=$$(awk -F'\t' -v id=$${check#mutant-} '$$1 == id { print $$5 }' \
 	      $(MUTANT_WORK)/results.tsv 2>/dev/null); \
 	    case "$$result" in \
-	      killed | waived) echo "pass $$check" ;; \
+	      killed | proved | waived) echo "pass $$check" ;; \
 	      *) echo "fail $$check" ;; \
 	    esac; \
 	  done >> $(RESULTS_DIR)/mutants.txt

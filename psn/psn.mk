@@ -204,7 +204,7 @@ psn-mutants:
 	    result=$$(awk -F'\t' -v id=$${check#psn-mutant-} '$$1 == id { print $$5 }' \
 	      $(PSN_MUTANT_WORK)/results.tsv 2>/dev/null); \
 	    case "$$result" in \
-	      killed | waived) echo "pass $$check" ;; \
+	      killed | proved | waived) echo "pass $$check" ;; \
 	      *) echo "fail $$check" ;; \
 	    esac; \
 	  done >> $(RESULTS_DIR)/psn-mutants.txt

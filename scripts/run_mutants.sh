@@ -61,7 +61,11 @@ mapfile -t rows < <(printf '%s\n' "${rows[@]}" |
     END { for (i = 1; i <= NR; i++) printf "%d\t%d\t%s\n", count[target[i]], i, line[i] }' |
   sort -t $'\t' -k1,1nr -k2,2n | cut -f3-)
 
-waivers=$("$python" scripts/mutants.py --table "$table" rows | awk -F'\t' '$5 != ""' | wc -l)
+# A row whose waiver ends in "proved by eqy" is proved equivalent during the run instead of tested,
+# and only the other waivers count toward the limit
+proof_claim='proved by eqy$'
+waivers=$("$python" scripts/mutants.py --table "$table" rows |
+  awk -F'\t' -v claim="$proof_claim" '$5 != "" && $5 !~ claim' | wc -l)
 if [ "$waivers" -gt 2 ]; then
   echo "$waivers waived mutants in $table, at most 2 are allowed"
   exit 1
@@ -91,7 +95,7 @@ run_baseline() {
 }
 export -f copy_tree run_target run_baseline
 export root work limit
-baselines=$(printf '%s\n' "${rows[@]}" | cut -f4 | sort -u |
+baselines=$(printf '%s\n' "${rows[@]}" | awk -F'\t' -v claim="$proof_claim" '$5 !~ claim' | cut -f4 | sort -u |
   xargs -P "$jobs" -I{} bash -c 'run_baseline "$@"' run_baseline {})
 echo "$baselines"
 if echo "$baselines" | grep -q FAILED; then
@@ -113,6 +117,14 @@ run_one() {
     packages=$(grep '/pkg/.*\.sv$' "$tree/$file_list")
     if ! (cd "$tree" && slang -q --ignore-unknown-modules $packages "$file") >> "$log" 2>&1; then
       result="build-error"
+    elif [[ $waiver =~ $proof_claim ]]; then
+      (cd "$root" && scripts/mutant_equiv.sh -w "$work/$id.eqy" -T "$limit" "$table" "$file_list" \
+        "$id") >> "$log" 2>&1
+      case $? in
+        0) result="proved"; rm -rf "$work/$id.eqy" ;;
+        124) result="timeout" ;;
+        *) result="not-proved" ;;
+      esac
     else
       run_target "$tree" "$target" "$log.run"
       rc=$?
@@ -135,16 +147,18 @@ run_one() {
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$target" "$result"
 }
 export -f run_one
-export table python file_list
+export table python file_list proof_claim
 
 # Five fields a row, one argument each
 printf '%s\n' "${rows[@]}" | tr '\t' '\n' |
   xargs -d '\n' -n 5 -P "$jobs" bash -c 'run_one "$@"' run_one | sort > "$work/results.tsv"
 cat "$work/results.tsv"
 
-# Any survivor, stale row or build error fails the run
+# Any survivor, failed proof, stale row or build error fails the run
 killed=$(grep -c -P '\tkilled$' "$work/results.tsv")
-problems=$(grep -c -v -P '\t(killed|waived)$' "$work/results.tsv")
+proved=$(grep -c -P '\tproved$' "$work/results.tsv")
+problems=$(grep -c -v -P '\t(killed|proved|waived)$' "$work/results.tsv")
+[ "$proved" -gt 0 ] && echo "$proved of ${#rows[@]} mutants proved equivalent by eqy"
 echo "$killed of ${#rows[@]} mutants killed, $problems survived, stale or not built"
 if [ "$problems" -ne 0 ] || [ "$(wc -l < "$work/results.tsv")" -ne ${#rows[@]} ]; then
   echo "mutant run FAILED"
