@@ -95,8 +95,8 @@ run_baseline() {
 }
 export -f copy_tree run_target run_baseline
 export root work limit
-baselines=$(printf '%s\n' "${rows[@]}" | awk -F'\t' -v claim="$proof_claim" '$5 !~ claim' | cut -f4 | sort -u |
-  xargs -P "$jobs" -I{} bash -c 'run_baseline "$@"' run_baseline {})
+baselines=$(printf '%s\n' "${rows[@]}" | awk -F'\t' -v claim="$proof_claim" '$5 !~ claim' |
+  cut -f4 | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline "$@"' run_baseline {})
 [ -n "$baselines" ] && echo "$baselines"
 if echo "$baselines" | grep -q FAILED; then
   echo "mutant run FAILED"

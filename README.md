@@ -93,7 +93,7 @@ kyupy among them).
 | `make top-BUILD-NAME.SEED` | one top-level test on another build; BUILD is three digits, `HOLD_LATCH_EN` `DECOMP_EN` `MASK_EN` (for example `make top-010-chan_refused.1`), or `111_p14` and `111_p41` for the default build with `SE_PIPE_STAGES` and `HU_PIPE_STAGES` at 1 and 4 or 4 and 1 |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, over the unit tests and 21 top-level tests of the default build (`COV_JOBS` jobs, a line per check and test in `build/results/coverage.txt`); a top-level run is taken from `make test` when it passed on the current testbench, and run again otherwise |
 | `make formal` | the SymbiYosys proofs and bounded checks, `FORMAL_JOBS` at a time, a line per task in `build/results/formal.txt`; `make formal-planted` checks that each planted bug of `dv/formal/planted.txt` fails its task |
-| `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy; a line per row in `build/results/mutants.txt` (killed, proved equivalent by eqy at the top its row names under `dv/mutants/equiv/`, or survived with a plain waiver, passes; at most two plain waivers) |
+| `make mutants MUTANT_UNITS="..."` | the one-line RTL faults of the listed units, each applied to a copy; a line per row in `build/results/mutants.txt` (killed, proved equivalent by eqy with the row's setup in `dv/mutants/equiv/`, or survived with its waiver, passes; at most two rows may be waived) |
 | `make ci` | every CI target of both blocks: formal and the scan network's formal beside the others, which run one after the other on `TEST_JOBS` cores, then `make ci-summary` |
 | `make ci-summary` | the closing `N passed, N failed` over the results files of the CI targets; a missing results file counts as a failure |
 | `make encode` | the top-up encoding measurement alone |
