@@ -8,6 +8,8 @@ parameter W=16
 gold-nomatch recirc_update_r
 gold-nomatch recirc_r
 
+# X propagation stays on here. Without it the miter of the frame engine's header partition keeps
+# x constants, which the AIGER export refuses.
 [strategy pdr]
 use sby
 engine abc pdr
