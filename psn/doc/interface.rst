@@ -690,8 +690,8 @@ readback window, which take one wait cycle. ``o_pready`` is low while the host i
 to the TX FIFO when it is full (which also sets ``TX_OVERFLOW``), a read of the RX FIFO when it
 is empty, and a write with ``i_pstrb`` other than all ones (which writes nothing). Write-only
 registers read 0 without an error. A read of the buffer window in the same cycle as the
-controller writes that word returns the old word, and the window reads 0 until an image has been
-written into the buffer since reset.
+controller writes that word returns the old word. A word that has not been written since reset
+reads 0, in the window and for the controller's own checks and loads.
 
 .. list-table::
    :header-rows: 1

@@ -129,8 +129,10 @@ module psn_repair_ctrl
   logic                                             seq_last_return;
   logic                                             seq_lost;
   logic                                             refused_r;
-  logic                                             image_valid_r;
+  logic          [  BUFFER_ADDR_W:0]                written_r;
+  logic                                             read_valid_r;
   logic                                             window_valid_r;
+  logic          [    WORD_BITS-1:0]                buf_read_word;
   logic                                             seq_request;
   logic          [    WORD_BITS-1:0]                soft_image;
   logic                                             expand_start;
@@ -164,7 +166,7 @@ module psn_repair_ctrl
   // Image check input and verdict
   assign check_start = start_fuse || start_soft;
   assign check_vld = (run_r == RUN_FUSE) ? fuse_word_vld_r : soft_vld_r;
-  assign soft_image = image_valid_r ? buf_rd_data : '0;
+  assign soft_image = buf_read_word;
   assign check_word = (run_r == RUN_FUSE) ? fuse_word_r : soft_image;
   assign seq_start = start_readback ||
       (check_end && (check_err == RERR_NONE) && (run_r inside {RUN_FUSE, RUN_SOFT}));
@@ -323,7 +325,7 @@ module psn_repair_ctrl
       .i_rec_count(chain_count[expand_chain]),
       .o_rd_en    (expand_rd_en),
       .o_rd_addr  (expand_rd_addr),
-      .i_rd_data  (buf_rd_data),
+      .i_rd_data  (buf_read_word),
       .o_word_vld (expand_vld),
       .o_word     (expand_word),
       .i_word_take(expand_take)
@@ -463,21 +465,27 @@ module psn_repair_ctrl
   // The ring stays ours until the last word is back
   assign o_ring_request = seq_request || (run_r == RUN_DRAIN);
 
-  // The window reads 0 until an image was written
+  // Words not written since reset read 0. Every run writes the buffer upwards from word 0, so
+  // the written words are always one prefix and one count tracks them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      image_valid_r  <= 1'b0;
+      written_r <= '0;
+      read_valid_r <= 1'b0;
       window_valid_r <= 1'b0;
     end else begin
-      if (buf_wr_en) begin
-        image_valid_r <= 1'b1;
+      if (buf_wr_en && ((BUFFER_ADDR_W + 1)'(buf_wr_addr) == written_r)) begin
+        written_r <= written_r + 1'b1;
+      end
+      if (buf_rd_en) begin
+        read_valid_r <= (BUFFER_ADDR_W + 1)'(buf_rd_addr) < written_r;
       end
       if (i_buf_rd_en) begin
-        window_valid_r <= image_valid_r;
+        window_valid_r <= (BUFFER_ADDR_W + 1)'(i_buf_rd_addr) < written_r;
       end
     end
   end
 
+  assign buf_read_word = read_valid_r ? buf_rd_data : '0;
   assign o_buf_rd_data = window_valid_r ? buf_window_data : '0;
 
   assign o_fuse_req = fuse_req_r;
