@@ -195,9 +195,12 @@ Interface specification
    * - P19
      - low
      - The buffer window and a soft repair read memory that nobody had written after reset.
-     - The window reads 0 and a soft repair fails as on a wrong magic until an image has been
-       written; write-only registers read 0.
-     - repair test ``soft``, repair test ``readback``, ``psn-unit-host``
+     - Every word not written since reset reads 0, in the window and for a soft repair, so a
+       soft repair without an image fails as on a wrong magic; write-only registers read 0.
+       A failed fuse run used to leave the words after its last one unknown; the controller
+       now counts the written words, which always form one prefix.
+     - repair test ``soft``, repair test ``readback``, repair test ``fuse_fail_buffer``,
+       ``psn-unit-host``
    * - P20
      - low
      - A ring of 63 nodes with a stage after each node exceeded the stream return buffer's
@@ -215,3 +218,11 @@ Interface specification
      - None. The scan network is its own block beside Passau-LBIST, and its architecture names
        its prefix ``psn_``; it shares only the ``pl_lbist_`` wrappers.
      - none
+   * - P23
+     - medium
+     - Of two repair commands in one cycle (two bits of one write, or a command and the automatic
+       start) the losing one was dropped without a trace.
+     - The losing command is refused like a command during a run, with ``REPAIR_STATUS`` bit 2
+       and ``REPAIR_ERR``.
+     - repair tests ``auto_command``, ``command_bits`` and ``auto_refused``,
+       ``psn-unit-repair_ctrl`` (commands given together)
