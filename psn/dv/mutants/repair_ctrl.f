@@ -1,3 +1,4 @@
+rtl/wrap/pl_lbist_ram.sv
 psn/rtl/pkg/psn_pkg.sv
 psn/rtl/pkg/psn_repair_map_pkg.sv
 psn/rtl/psn_repair_crc.sv
