@@ -1,9 +1,10 @@
 # Passau-LBIST and the Passau scan network
 
 This repository holds two blocks, each usable alone. Passau-LBIST is described first. It is at
-release 1.0 with new port constraints, a cheaper CI and its pulse rules proved; release 1.1 still
-needs a finished layout (see Known issues). The Passau scan network, its first companion
-block, has its own section at the end, with its own results and known issues.
+release 1.1: the release RTL laid out with port constraints that follow the corner being timed,
+its clock controller's pulse rules proved by k-induction, and a leaner CI. The Passau scan
+network, its first companion block, has its own section at the end, with its own results and
+known issues.
 
 Passau-LBIST is an at-speed logic BIST and scan-compression subsystem for one logic partition of a
 GDDR7 memory controller. It loads 256 scan chains from a 64-bit ring generator through a phase
@@ -126,17 +127,16 @@ gate-level targets run outside CI, because each needs the OpenROAD flow or takes
 
 Every figure names the make target that measured it and the tree it was measured on. The release
 tree is the tree of this README, unless a row names an earlier commit or release. The Passau-LBIST
-RTL has not changed since release 1.0 (the work since changed its constraints, testbench builds
-and CI), so the synthesis, gate-level, encoding and coverage rows of release 1.0 still
-describe it. The targets of the
-requirements are given as written there.
+RTL has not changed since release 1.0 (release 1.1 changed its constraints, proofs, testbench
+builds and CI), so the synthesis, encoding and transition-fault rows of release 1.0 still
+describe it. The targets of the requirements are given as written there.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | lint of the eight builds, the two pipeline builds and the cells | clean | 17 of 17 jobs clean, every waiver commented | `make lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none, in all ten builds | `make elab` |
 | unit and top-level tests | all pass | 162 passed, 0 failed: 11 unit tests, the encoding and transition-fault measurements, and 149 top-level tests (56 on the default build 111, 9 to 14 on each of the other seven builds, 7 on each pipeline build) | `make test` |
-| mutants | every one killed, at most 2 waived | 28 of the 30 rows killed, 2 waived as equivalent (M014, M028) | `make mutants` |
+| mutants | every one killed, at most 2 waived | @MUT@ | `make mutants` |
 | top-up encoding, cubes of up to 600 care bits | at least 98% | 100% of 160 cubes (40 each at 100, 300, 450 and 600 care bits) | `make encode` |
 | top-up encoding, larger sample, earlier release | at least 98% | 100% of 800 cubes (200 each at the same sizes) | `make encode ENCODE_ARGS="--cubes-per-size 200"` |
 | transition-fault coverage, 16,384 ES patterns, earlier release | at least 80% | 81.95% of all 121,576 faults (85.56% without the 5,136 faults on tied lines) | `make tfcov` |
@@ -145,18 +145,19 @@ requirements are given as written there.
 | per-pattern overhead | at most 12 cycles | every configuration above 12 is refused; 12 runs and matches the model in each mode | `make top-corner_overhead.1` |
 | line and branch coverage of `rtl/` | 90% | 254 of 254 line points (100%), 463 of 470 branch points (98.5%), 8 exclusions each with its reason | `make coverage` |
 | cover points of the test plan | all hit | 59 of 59 | `make coverage` |
-| test-off equivalence of the demonstrator partition, on commit 6c18945 of this tree | proved | proved, 703 of 703 partitions, default build, in 62 minutes on one job | `make equiv` |
+| test-off equivalence of the demonstrator partition, on commit 4b32548, whose RTL is that of this release | proved | proved, 703 of 703 partitions, default build, in 107 minutes on two jobs on a shared machine | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved by k-induction | `make formal` |
 | pulse-count, spacing and settle rules, every accepted window, D = 1 to 8, L = 5 to 256, any pattern count | proved | proved by k-induction at depth 3 in LOC, LOS and ES, with about 45 invariants on the engines' state, each proved itself | `make formal` |
 | pulse-count, spacing and settle rules, two patterns and the final unload, second check | | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES) | `make formal` |
 | formal tasks | all pass | 17 passed, 0 failed | `make formal` |
 | worst setup slack at 320 MHz, ASAP7 slow corner, before placement | no negative slack | +1085.4 ps (ideal clocks), 0 constraint problems | `make synth` |
 | cells and area of the default build | | 36,209 cells and 4,985.5 um2 after synthesis | `make synth` |
-| control outputs after reset, netlist from X | all known | 201 checks of 22 control outputs, all known, on the synthesized release netlist | `make gls-reset` |
-| one top-level test on the netlist | passes | `loc_smoke.1` passed on the synthesized release netlist | `make gls-top` |
-| layout of this tree's RTL and constraints, through global route (detailed routing did not finish) | no negative slack | with parasitics estimated from the global routes: setup +606.4 ps at WC and +1,791.2 ps at BC; hold +63.7 ps at WC and +29.2 ps at BC, the outputs +50.8 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the routed layout of release 1.0) | `make pnr` through global route; the slacks were read from its global-route database with OpenROAD's timer by hand |
-| routed layout of commit 2193ab1 (the RTL before the channel input register and the unit splits) | every net routed, 0 DRC, no negative slack | every net routed (0 open nets in the extracted parasitics), 0 router violations; setup +1062.6 ps at WC and +1809.0 ps at BC; hold +67.8 ps at WC and -20.2 ps at BC, on 334 output ports (total -2,057.7 ps); missed, see Known issues | `make pnr`, `make pnr-report` |
-| layout size, same run | | 35,062 cells, 5,028.7 um2 in a 16,213.4 um2 core (31.0%) | `make pnr-report` |
+| control outputs after reset, routed netlist from X | all known | 201 checks of 22 control outputs, all known, and no unknown data output bit, on the routed netlist of the layout below | `make gls-reset GLS_NETLIST=<layout>/6_final.v` |
+| top-level tests on the routed netlist | pass | @GLSTOP@ | `make gls-top GLS_NETLIST=<layout>/6_final.v GLS_TEST=...` |
+| routed layout of the release RTL and constraints | every net routed, 0 DRC, no negative slack at WC and BC, no unconstrained port | every net routed (0 open nets in the extracted parasitics), 0 router violations, no constraint problem; setup +708.9 ps at WC and +1,823.8 ps at BC; hold +62.0 ps at WC and +27.5 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the layout of release 1.0) | `make pnr`, `make pnr-report` |
+| layout size, same run | | 34,220 cells, 4,993.5 um2 in a 16,406.5 um2 core (30.4%) | `make pnr-report` |
+| worst setup slack per unit in the routed layout, WC | | clock controller +708.9 ps, registers +1,099.1 ps, pattern source +1,876.6 ps, sequencer +1,911.2 ps, mask unit +1,990.0 ps, compactor +2,323.7 ps, output ports +1,346.0 ps | `make pnr-report` |
+| CPU time of Passau-LBIST's part of the CI run, without formal | at most 120 core-minutes | 104.8 core-minutes: lint 0.4, elab 0.4, test 86.8 (35.3 of it the ten testbench builds), coverage 0.1, mutants 17.1; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; the mutant figure was taken before the two equivalence proofs joined the mutant run, which add about 4.5 core-minutes | `make lint`, `make elab`, `make test`, `make coverage`, `make mutants` |
 | CI run of both blocks, commit 1ab7da7 | about 30 minutes | 36.6 minutes on 8 cores and 203 core-minutes (user and system time of the whole run, Python environment included); Passau-LBIST's targets ended after 8 s (lint), 17 s (elab), 24 min (test), 27 min (coverage) and 31.5 min (mutants), the scan network's after a further 3 s, 42 s, 59 s and 2.8 min, formal and psn-formal beside them in 20.6 and 1.4 min; 476 passed and 11 failed, of which 7 were the listed mutant survivors and 4 are now listed too (see the scan network's known issues); the compiler cache was warm from earlier builds on the machine, so the scan network's testbench builds were short | `.ci/run` |
 
 The coverage figures come from the eleven unit tests and these top-level tests of the default
@@ -183,11 +184,14 @@ Per unit, from `make synth` of the release RTL at the slow corner before placeme
 | reset synchronizer and top | 158 | 15.3 | 2995.8 |
 | output ports | | | 2123.3 |
 
-The layout was run from the release configuration and SDC on the RTL of commit 2193ab1. With the
-neighbours' clock latency in the SDC the clock tree step added 160 hold buffers and the global
-route step 1,194, against about 4,400 in the earlier attempt. Detailed routing started from 8,660
-violations after its first pass, mostly end-of-line keep-out and spacing on M2 at the cell pins,
-and reached 0 after its fourth pass, in 84 minutes on six threads.
+The layout was run from the release configuration and SDC on the release RTL. The SDC gives every
+port delay against the clock as it arrives at one leaf flop of the block (`-reference_pin`), so
+the neighbours' insertion delay follows the corner being timed (about 250 ps at WC and 140 ps at
+BC, as the block's own tree). With it the clock tree step added one hold buffer and the global
+route step none. Detailed routing started from 9,758 violations after its first pass and reached
+0 after its seventh, in 132 minutes on six threads on a machine that other jobs shared, with a peak
+of 13.6 GB. The run was stopped once in detailed routing and resumed from its global-route
+result, which is the flow's own restart point.
 
 To show that the tests fail when the block is wrong, bugs were planted on purpose, each in its own
 copy of the tree, and the named check was run on each copy. These are deliberate test bugs, never
@@ -211,24 +215,14 @@ part of the product.
 
 Each line is a missed or unmeasured target, a failing test or a weakness, with its reason.
 
-* This tree has no finished layout. The constraints now give every port delay against the
-  clock at a leaf flop of the block (`-reference_pin`), so the neighbours' insertion delay follows
-  the corner being timed. With them the clock tree step added one hold buffer, global routing
-  none, and the timer met setup and hold at both corners on the global routes (see Measured
-  results). The layout run was killed for lack of memory at 30% of the first detailed-routing
-  pass, while other jobs shared the machine, was resumed from global route and was stopped again
-  at 20% of that pass, because it could not finish in the time available. So `make pnr-report`,
-  and `make gls-reset` and `make gls-top` on the routed netlist, have not been run for this
-  release. The last routed layout is that of release 1.0 (commit 2193ab1, with the earlier
-  constraints), which missed hold at BC by up to 20.2 ps on 334 outputs.
-* The CPU time of Passau-LBIST's part of the CI run was planned at 120 core-minutes or less, so
-  that a 2-core machine finishes in about an hour. Measured target by target, lint, elab, test,
-  coverage and mutants take 142 core-minutes without formal (202 before this tree's changes:
-  coverage runs shared with the test runs, a quicker C++ build of the testbench, and a cache of the
-  oracle's simulator set-up). The top-level runs take most of it, and the oracle call most of each
-  run; one oracle process per test instead of one per call is the next saving. The ten builds
-  cannot share one compile, because the build options and pipeline depths are structural
-  parameters of the RTL.
+* The layout meets its targets on the release RTL, but its hold margin at BC is 27.5 ps. The
+  neighbours' insertion delay is modelled as equal to the block's own at each corner (see the
+  SDC), so a partition whose tree is much shorter or longer than the block's eats that margin.
+* The demonstrator oracle of a top-level run answers its calls from one server process per test.
+  If the server cannot start, each call falls back to its own Python process and says so in the
+  run's log, which is correct but slower. Calls from outside the make rules (`make unit-demo`,
+  the transition-fault script, `make gls-top`, a direct run of the testbench) start Python for
+  every call.
 * A run that uses the channels must be started through APB, because a START through the test data
   register is served in one of two cycles that the tester cannot see before the first seed beat.
   The block does not refuse such a START (interface specification, Channels).
@@ -248,7 +242,7 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   one test each (`mode_random.1`, `corner_abort_sweep.1`, `mask_none.1`, `chan_topup_cube.1`,
   `tdr_coherent.1`), so a change of random stream in one test can lose them, as it lost the
   one-domain set 0010 once.
-* The test-off equivalence (`make equiv`, outside CI because it takes about an hour on one job)
+* The test-off equivalence (`make equiv`, outside CI because it takes one to two hours)
   is proved for the default build only. It assumes the clock-gate latches and the
   distribution pipelines hold their functional values, which they reach after reset. eqy's `sat`
   strategy reported a planted bug as proved, so the setup uses the `sby` strategy only.
@@ -332,8 +326,10 @@ stage after each node) is the design under the ring tests and an integration exa
   counts per return buffer, flush after a reset, ENUM result with node count and ring latency.
 * Memory repair (build option `REPAIR_EN`): fuse reader with timeout, image checks (magic,
   count, CRC-32, order, duplicates, range), identity check of every mapped repair node, paced
-  addressed loads with update, readback with recirculation into a 256-word buffer in the fuse
-  format, soft repair from the buffer, error codes and interrupts. The repair map is a constant
+  addressed loads with update and a read-back of each repair node's `CTRL` that catches a node
+  reset during its chain's load, readback with recirculation into a 256-word buffer in the fuse
+  format, soft repair from the buffer, refusal of every command that cannot run, error codes and
+  interrupts. The repair map is a constant
   table generated by `psn/scripts/gen_repair_map.py` from `psn/maps/reference_ring.map`.
 
 The RTL is about 6,800 lines of SystemVerilog in 21 files under `psn/rtl/`, of which the repair
@@ -358,8 +354,9 @@ The ring testbench is class-based SystemVerilog with a frame-level reference mod
 every returned word, every pulse and every scan-enable change to the cycle, core models with X
 sources hidden by care bits, drivers for the pins, the stream and APB, and a pattern builder. The
 repair testbench has memory models with repair latches, a fuse array model with random latency,
-and its own model of the repair controller, which predicts every word it sends and the repair
-time to the cycle. Both were written from the interface specification alone.
+and its own model of the repair controller, which predicts every fuse request, every word the
+controller sends and every status change of a run to the cycle, from the run's command or the
+end of the first flush after reset. Both were written from the interface specification alone.
 
 ### Measured results
 
@@ -367,50 +364,51 @@ time to the cycle. Both were written from the interface specification alone.
 | --- | --- | --- | --- |
 | lint of the four ring builds and the tops alone | clean | 12 of 12 jobs clean | `make psn-lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none in the four builds and the 63-node ring; the test clock cell keeps exactly its two gate latches | `make psn-elab` |
-| formal tasks | all pass | 8 of 9: slice transparency, ENUM rule and one pulse per packet (at `N_CH` 8 and 16) and the settle rule proved by k-induction at W = 16, three reach tasks and two cover tasks; the host's no-overflow proof (`MAX_RING_LATENCY` = 12) fails its induction step on the current host (see Known issues) | `make psn-formal` |
+| formal tasks | all pass | @PFORMAL@ | `make psn-formal` |
 | worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +290.6 ps, 8,070 cells, 1,001.0 um2 | `make psn-synth` |
 | worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,178.4 ps, 139,803 cells, 17,968.8 um2, of which the repair controller is 105,109 cells | `make psn-synth` |
-| mutants | every one killed, at most 2 waived | 21 of 30 killed, 2 waived as equivalent (M002, M019, the second proved by `scripts/mutant_equiv.sh`), 7 survived (see Known issues) | `make psn-mutants` |
+| mutants | every one killed, at most 2 waived | @PMUT@ | `make psn-mutants` |
+| unit, ring and repair tests | all pass | @PTEST@ | `make psn-test` |
+| power-on repair of the reference map | exactly the model's cycle count | every power-on, command, readback and soft repair run of the repair tests ends in the model's cycle, from its command or the end of the first flush; a corrupted image loads no chain | `make psn-test` |
+| CPU time of the scan network's part of the CI run | at most 30 core-minutes | 63.6 core-minutes before the W = 32 proofs, the controller's W = 32 unit test and the new repair tests joined it: lint 0.2, elab 3.9, test 27.7, mutants 27.5, formal 4.3; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; missed (see Known issues) | `make psn-lint`, `make psn-elab`, `make psn-test`, `make psn-mutants`, `make psn-formal` |
 
 ### Known issues
 
-* Seven of the 30 mutants survive their unit tests: M003 (a FIFO bypass flag's reset value),
-  M006 and M007 (reset values of the repair node's recirculation update flag and the repair
-  sequencer's word register), M018 (the pin data output in reset), M023 (the host's lost-return
-  flush condition), M028 (a wider RX data slice, equivalent by reading but not proved) and M030
-  (the readback staging RAM's idle read address). Each needs a new unit test or a proof, and they
-  are listed in `dv/known_failures.txt`. The ring and repair tests may kill some of them, but the
-  mutant run uses the unit tests only, to keep its cost down.
-* The repair tests `node_missing`, `node_not_repair` and `rb_overflow` run on a testbench variant
-  with a second repair map, built into its own folder. In the CI run its C++ build failed on an
-  invalid precompiled header, although it builds and the three tests pass when it is built alone,
-  so they are listed in `dv/known_failures.txt` until the build is understood.
+* The scan network's part of the CI run takes 63.6 core-minutes against the 30 planned, measured
+  before this tree added the W = 32 formal tasks (about 4 core-minutes), the repair controller's
+  unit test at W = 32 (about 7) and the new repair tests. Most of it is C++ compilation: four ring
+  and five repair testbench builds, and the repair controller's unit test, whose functions with
+  4,096-bit arguments Verilator inlines into one 59,000-line block (216 s of one 438 s build).
+  Each mutant rebuilds its unit test, and a mutation changes the precompiled header that every
+  file includes, so the compiler cache saves little. Passing those vectors by reference and one
+  combined testbench per build are the next savings.
+* Mutant M003 (a FIFO bypass flag's reset value) is waived as equivalent by reasoning: a clear
+  leaves the route FIFO empty and the next push selects the bypass anyway. Its eqy proof at the
+  host's ports did not finish within minutes on the route memory's partition. Six other rows are
+  proved equivalent by eqy within the mutant run, each at one parameter set (W = 16).
 * The scan network has not been laid out. `make psn-synth` was run once with the block complete
-  and shows positive setup slack before placement for both tops.
+  and shows positive setup slack before placement for both tops; it has not been rerun since the
+  repair controller gained the `CTRL` read-back and the written-word count.
 * The repair controller synthesizes to about 105,000 cells, mostly its 256-word buffer and the
   126-entry readback staging store in flops, which the flow accepts only with
   `SYNTH_MEMORY_MAX_BITS` raised. A RAM macro with a simulation model would shrink it.
-* A node reset alone during its chain's repair load leaves that chain unloaded while the run
-  reports success, because the controller does not read the nodes' status after the loads
-  (design review, P5).
 * The node's `MUX_SETTLE` must cover the test clock cell's switch for the slowest functional clock
   of its core. The default of 12 cycles covers 100 MHz. The cell's unit test shows the switch time
   in RTL simulation only.
-* The host's no-overflow proof (`psn-formal`, task `host:credit_prove`) fails its induction step
-  since the host's flush boundary changed (a word taken in the cycle of the `CTRL.FLUSH` access is
-  still admitted, and flushing starts a cycle later), and it is listed in `dv/known_failures.txt`.
-  The lemma that fails, `l_route_in_ring`, still holds in every cycle of `psn-unit-formal`, which
-  runs the same harness in simulation, and the ring and host tests see no overflow, so we expect
-  the lemmas to need strengthening for the new boundary rather than an RTL fix. The proof passed
-  on the host before that change.
-* The formal proofs cover W = 16 only, the settle rule at `N_CH` 8 only, and the host with a ring
-  that returns every word. A run of the host proof at `MAX_RING_LATENCY` = 96 did not finish in
-  five minutes, so it is proved at 12 (the reasons it carries over are in `psn/dv/formal/README.rst`).
+* The host's proofs build without the repair controller, so the ring is not proved while the
+  controller owns it. The host proof runs at `MAX_RING_LATENCY` = 12, because at 96 its induction
+  step did not finish in ten minutes (the reasons it carries over are in
+  `psn/dv/formal/README.rst`). The settle rule is proved at `N_CH` 8 only, and the window between
+  a node or stage reset that loses words and the flush that follows is not proved.
 * A reset of the host alone, with the nodes running, is tested in the host's unit test, not in the
   ring, whose host and nodes share `i_rst_n`.
 * The ring tests do not exercise the repair controller, and the repair tests tie the scan nodes'
-  cores off. The start of a soft repair and the end of a readback are checked within a bound,
-  not to the cycle. A command refused while a run is active is tested in the controller's unit
-  test only, and a command in the same cycle as the automatic start is not tested.
-* The repair controller's unit test covers W = 32 only by changing a constant by hand, and it has
-  no reset in mid-run; the repair tests cover a reset during a repair load.
+  cores off. The host's unit test with the repair controller covers only a lost ENUM.
+* The repair tests use maps of two chains (and one wide map for the node checks and the buffer
+  overflow), so maps of more chains are not simulated. The ENUM of a readback or fuse run while a
+  pin frame is open or a gap runs is checked within the specification's rule but not to a fixed
+  cycle, and the interrupt of code 11 (repair controller not built) within 8 cycles.
+* The node reset tests either lose whole frames or nothing; a frame cut in the middle by a node
+  reset is not tested, and the specification does not state what the controller makes of it.
+* Proved mutants are not also run against their unit test, and the proofs use one parameter set
+  each.
