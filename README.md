@@ -136,7 +136,7 @@ describe it. The targets of the requirements are given as written there.
 | lint of the eight builds, the two pipeline builds and the cells | clean | 17 of 17 jobs clean, every waiver commented | `make lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none, in all ten builds | `make elab` |
 | unit and top-level tests | all pass | 162 passed, 0 failed: 11 unit tests, the encoding and transition-fault measurements, and 149 top-level tests (56 on the default build 111, 9 to 14 on each of the other seven builds, 7 on each pipeline build) | `make test` |
-| mutants | every one killed, at most 2 waived | @MUT@ | `make mutants` |
+| mutants | every one killed, at most 2 waived | 28 of the 30 rows killed, and M014 and M028 proved equivalent by eqy within the same run; none waived | `make mutants` |
 | top-up encoding, cubes of up to 600 care bits | at least 98% | 100% of 160 cubes (40 each at 100, 300, 450 and 600 care bits) | `make encode` |
 | top-up encoding, larger sample, earlier release | at least 98% | 100% of 800 cubes (200 each at the same sizes) | `make encode ENCODE_ARGS="--cubes-per-size 200"` |
 | transition-fault coverage, 16,384 ES patterns, earlier release | at least 80% | 81.95% of all 121,576 faults (85.56% without the 5,136 faults on tied lines) | `make tfcov` |
@@ -153,12 +153,12 @@ describe it. The targets of the requirements are given as written there.
 | worst setup slack at 320 MHz, ASAP7 slow corner, before placement | no negative slack | +1085.4 ps (ideal clocks), 0 constraint problems | `make synth` |
 | cells and area of the default build | | 36,209 cells and 4,985.5 um2 after synthesis | `make synth` |
 | control outputs after reset, routed netlist from X | all known | 201 checks of 22 control outputs, all known, and no unknown data output bit, on the routed netlist of the layout below | `make gls-reset GLS_NETLIST=<layout>/6_final.v` |
-| top-level tests on the routed netlist | pass | @GLSTOP@ | `make gls-top GLS_NETLIST=<layout>/6_final.v GLS_TEST=...` |
+| top-level tests on the routed netlist | pass | `loc_smoke.1` (18,747 checks) and the ES test `r9_es.1` (183,910 checks) passed, 0 errors, on the routed netlist of the layout below | `make gls-top GLS_NETLIST=<layout>/6_final.v GLS_TEST=...` |
 | routed layout of the release RTL and constraints | every net routed, 0 DRC, no negative slack at WC and BC, no unconstrained port | every net routed (0 open nets in the extracted parasitics), 0 router violations, no constraint problem; setup +708.9 ps at WC and +1,823.8 ps at BC; hold +62.0 ps at WC and +27.5 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the layout of release 1.0) | `make pnr`, `make pnr-report` |
 | layout size, same run | | 34,220 cells, 4,993.5 um2 in a 16,406.5 um2 core (30.4%) | `make pnr-report` |
 | worst setup slack per unit in the routed layout, WC | | clock controller +708.9 ps, registers +1,099.1 ps, pattern source +1,876.6 ps, sequencer +1,911.2 ps, mask unit +1,990.0 ps, compactor +2,323.7 ps, output ports +1,346.0 ps | `make pnr-report` |
 | CPU time of Passau-LBIST's part of the CI run, without formal | at most 120 core-minutes | 104.8 core-minutes: lint 0.4, elab 0.4, test 86.8 (35.3 of it the ten testbench builds), coverage 0.1, mutants 17.1; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; the mutant figure was taken before the two equivalence proofs joined the mutant run, which add about 4.5 core-minutes | `make lint`, `make elab`, `make test`, `make coverage`, `make mutants` |
-| CI run of both blocks, commit 1ab7da7 | about 30 minutes | 36.6 minutes on 8 cores and 203 core-minutes (user and system time of the whole run, Python environment included); Passau-LBIST's targets ended after 8 s (lint), 17 s (elab), 24 min (test), 27 min (coverage) and 31.5 min (mutants), the scan network's after a further 3 s, 42 s, 59 s and 2.8 min, formal and psn-formal beside them in 20.6 and 1.4 min; 476 passed and 11 failed, of which 7 were the listed mutant survivors and 4 are now listed too (see the scan network's known issues); the compiler cache was warm from earlier builds on the machine, so the scan network's testbench builds were short | `.ci/run` |
+| CI run of both blocks, on this tree's code (commit 0961e27, whose later changes touch this README only) | about 30 minutes | 40.4 minutes on 8 cores and 202.6 core-minutes (user and system time of the whole run, Python environment included), from a clean clone with an empty home folder, so with an empty compiler cache, while a gate-level build used about two cores for its first 25 minutes; Passau-LBIST's targets ended after 8 s (lint), 17 s (elab), 22.3 min (test), 22.3 min (coverage) and 26.6 min (mutants), the scan network's after 26.7, 27.5, 34.5 and 39.8 min, formal and psn-formal beside them after 12.4 and 15.7 min; 678 passed, 0 failed; over the aim (see Known issues) | `.ci/run` |
 
 The coverage figures come from the eleven unit tests and these top-level tests of the default
 build: `tdr_resets.1`, `tdr_resets.2`, `chan_masks.1`, `chan_masks.2`, `tdr_coherent.1`,
@@ -223,6 +223,9 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   run's log, which is correct but slower. Calls from outside the make rules (`make unit-demo`,
   the transition-fault script, `make gls-top`, a direct run of the testbench) start Python for
   every call.
+* The CI run of both blocks took 40.4 minutes on 8 cores from an empty compiler cache, against an
+  aim of half an hour. Passau-LBIST's targets end after 26.6 minutes, and the scan network's part
+  (see its known issues) takes the rest.
 * A run that uses the channels must be started through APB, because a START through the test data
   register is served in one of two cycles that the tester cannot see before the first seed beat.
   The block does not refuse such a START (interface specification, Channels).
@@ -364,11 +367,11 @@ end of the first flush after reset. Both were written from the interface specifi
 | --- | --- | --- | --- |
 | lint of the four ring builds and the tops alone | clean | 12 of 12 jobs clean | `make psn-lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none in the four builds and the 63-node ring; the test clock cell keeps exactly its two gate latches | `make psn-elab` |
-| formal tasks | all pass | @PFORMAL@ | `make psn-formal` |
+| formal tasks | all pass | 18 of 18, each at W = 16 and at W = 32: slice transparency, ENUM rule and one pulse per packet (at `N_CH` 8 and 16), the settle rule and the host's no-overflow rule (`MAX_RING_LATENCY` = 12) proved by k-induction, three reach tasks and two cover tasks | `make psn-formal` |
 | worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +290.6 ps, 8,070 cells, 1,001.0 um2 | `make psn-synth` |
 | worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,178.4 ps, 139,803 cells, 17,968.8 um2, of which the repair controller is 105,109 cells | `make psn-synth` |
-| mutants | every one killed, at most 2 waived | @PMUT@ | `make psn-mutants` |
-| unit, ring and repair tests | all pass | @PTEST@ | `make psn-test` |
+| mutants | every one killed, at most 2 waived | 23 of 30 killed, 6 proved equivalent by eqy within the same run (M002, M006, M007, M019, M028, M030), 1 waived as equivalent by reasoning (M003, see Known issues) | `make psn-mutants` |
+| unit, ring and repair tests | all pass | 343 passed, 0 failed: 6 unit tests (the repair controller's at W = 16 and 32), 118 ring tests and 219 repair tests (three seeds each) over the four builds and the wide-map variant | `make psn-test` |
 | power-on repair of the reference map | exactly the model's cycle count | every power-on, command, readback and soft repair run of the repair tests ends in the model's cycle, from its command or the end of the first flush; a corrupted image loads no chain | `make psn-test` |
 | CPU time of the scan network's part of the CI run | at most 30 core-minutes | 63.6 core-minutes before the W = 32 proofs, the controller's W = 32 unit test and the new repair tests joined it: lint 0.2, elab 3.9, test 27.7, mutants 27.5, formal 4.3; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; missed (see Known issues) | `make psn-lint`, `make psn-elab`, `make psn-test`, `make psn-mutants`, `make psn-formal` |
 
