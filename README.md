@@ -368,8 +368,8 @@ end of the first flush after reset. Both were written from the interface specifi
 | lint of the four ring builds and the tops alone | clean | 12 of 12 jobs clean | `make psn-lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none in the four builds and the 63-node ring; the test clock cell keeps exactly its two gate latches | `make psn-elab` |
 | formal tasks | all pass | 18 of 18, each at W = 16 and at W = 32: slice transparency, ENUM rule and one pulse per packet (at `N_CH` 8 and 16), the settle rule and the host's no-overflow rule (`MAX_RING_LATENCY` = 12) proved by k-induction, three reach tasks and two cover tasks | `make psn-formal` |
-| worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +290.6 ps, 8,070 cells, 1,001.0 um2 | `make psn-synth` |
-| worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,178.4 ps, 139,803 cells, 17,968.8 um2, of which the repair controller is 105,109 cells | `make psn-synth` |
+| worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +385.8 ps, 8,085 cells, 1,007.3 um2 | `make psn-synth-psn_scan_node` |
+| worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,016.5 ps, 140,297 cells, 18,008.8 um2, of which the repair controller is 105,421 cells | `make psn-synth-psn_host_top` |
 | mutants | every one killed, at most 2 waived | 23 of 30 killed, 6 proved equivalent by eqy within the same run (M002, M006, M007, M019, M028, M030), 1 waived as equivalent by reasoning (M003, see Known issues) | `make psn-mutants` |
 | unit, ring and repair tests | all pass | 343 passed, 0 failed: 6 unit tests (the repair controller's at W = 16 and 32), 118 ring tests and 219 repair tests (three seeds each) over the four builds and the wide-map variant | `make psn-test` |
 | power-on repair of the reference map | exactly the model's cycle count | every power-on, command, readback and soft repair run of the repair tests ends in the model's cycle, from its command or the end of the first flush; a corrupted image loads no chain | `make psn-test` |
@@ -389,10 +389,9 @@ end of the first flush after reset. Both were written from the interface specifi
   leaves the route FIFO empty and the next push selects the bypass anyway. Its eqy proof at the
   host's ports did not finish within minutes on the route memory's partition. Six other rows are
   proved equivalent by eqy within the mutant run, each at one parameter set (W = 16).
-* The scan network has not been laid out. `make psn-synth` was run once with the block complete
-  and shows positive setup slack before placement for both tops; it has not been rerun since the
-  repair controller gained the `CTRL` read-back and the written-word count.
-* The repair controller synthesizes to about 105,000 cells, mostly its 256-word buffer and the
+* The scan network has not been laid out. `make psn-synth` on this tree shows positive setup
+  slack before placement for both tops.
+* The repair controller synthesizes to about 105,400 cells, mostly its 256-word buffer and the
   126-entry readback staging store in flops, which the flow accepts only with
   `SYNTH_MEMORY_MAX_BITS` raised. A RAM macro with a simulation model would shrink it.
 * The node's `MUX_SETTLE` must cover the test clock cell's switch for the slowest functional clock
