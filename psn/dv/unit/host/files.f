@@ -1,3 +1,4 @@
++incdir+psn/dv/unit/host
 rtl/wrap/pl_lbist_rst_sync.sv
 rtl/wrap/pl_lbist_ram.sv
 psn/rtl/pkg/psn_pkg.sv

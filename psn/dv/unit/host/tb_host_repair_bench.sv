@@ -44,6 +44,7 @@ module tb_host_repair_bench #(
   logic pwrite;
   logic [11:0] paddr;
   logic [31:0] pwdata;
+  logic [3:0] pstrb;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
@@ -84,7 +85,7 @@ module tb_host_repair_bench #(
       .i_pwrite     (pwrite),
       .i_paddr      (paddr),
       .i_pwdata     (pwdata),
-      .i_pstrb      (4'hF),
+      .i_pstrb      (pstrb),
       .i_pprot      (3'b000),
       .o_pready     (pready),
       .o_prdata     (prdata),
@@ -109,12 +110,6 @@ module tb_host_repair_bench #(
       $display("ERROR W=%0d repair bench cycle %0d: %s", W, cycle, what);
       if (errors > 30) $fatal(1, "TEST FAILED: too many errors");
     end
-  endfunction
-
-  function automatic bit outputs_idle();
-    return !o_tp_vld && !o_tp_sof && o_tp_data == '0 && !st_tready && !sr_tvalid &&
-        sr_tdata == '0 && !sr_tuser && !pready && prdata == '0 && !pslverr && !fuse_req &&
-        fuse_addr == '0 && !repair_fail && !irq;
   endfunction
 
   // Ring model
@@ -190,47 +185,7 @@ module tb_host_repair_bench #(
     if (rst_n && irq && irq_rise < 0) irq_rise = cycle;
   end
 
-  // APB, with the access phase in the cycle after the call
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                     output logic [31:0] rdata, output bit err, output longint done_cycle);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = data;
-    @(posedge clk);
-    #1 penable = 1'b1;
-    forever begin
-      @(negedge clk);
-      if (pready) break;
-      @(posedge clk);
-      #1;
-    end
-    rdata = prdata;
-    err = pslverr;
-    done_cycle = cycle;
-    @(posedge clk);
-    #1 psel = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
-    logic [31:0] rdata;
-    bit err;
-    longint done_cycle;
-    apb(1, addr, data, rdata, err, done_cycle);
-    check(!err, $sformatf("write %h: pslverr", addr));
-  endtask
-
-  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] mask,
-                            input logic [31:0] expected, input string what);
-    logic [31:0] value;
-    bit err;
-    longint done_cycle;
-    apb(0, addr, 0, value, err, done_cycle);
-    check(!err && (value & mask) == expected, $sformatf(
-          "%s: read %h, expected %h", what, value & mask, expected));
-  endtask
+  `include "tb_host_apb.svh"
 
   // A read whose access phase is in cycle at
   task automatic expect_reg_at(input longint at, input logic [11:0] addr, input logic [31:0] mask,
@@ -238,16 +193,12 @@ module tb_host_repair_bench #(
     logic [31:0] value;
     bit err;
     longint done_cycle;
+    int waits;
     check(cycle < at, $sformatf("%s: cycle %0d already passed", what, at));
     while (cycle < at - 1) idle(1);
-    apb(0, addr, 0, value, err, done_cycle);
+    apb(0, addr, 0, value, err, done_cycle, 4'hF, waits);
     check(done_cycle == at && !err && (value & mask) == expected, $sformatf(
           "%s: read %h in %0d, expected %h in %0d", what, value & mask, done_cycle, expected, at));
-  endtask
-
-  task automatic idle(int unsigned count);
-    repeat (count) @(posedge clk);
-    #1;
   endtask
 
   // Every output but o_ring is 0 from the first cycle of the reset
@@ -281,6 +232,7 @@ module tb_host_repair_bench #(
   int unsigned enum_first;
   logic [31:0] value;
   bit err;
+  int waits;
 
   initial begin
     rst_n = 1'b0;
@@ -289,6 +241,7 @@ module tb_host_repair_bench #(
     pwrite = 1'b0;
     paddr = '0;
     pwdata = '0;
+    pstrb = 4'hF;
     tp_vld = 1'b0;
     tp_sof = 1'b0;
     tp_data = '0;
@@ -306,7 +259,7 @@ module tb_host_repair_bench #(
     // Readback whose ENUM is lost in the ring
     ring_lose  = 1;
     enum_first = admit_cycle.size();
-    apb(1, HREG_REPAIR_CMD, 32'h2, value, err, command_cycle);
+    apb(1, HREG_REPAIR_CMD, 32'h2, value, err, command_cycle, 4'hF, waits);
     check(!err, "REPAIR_CMD refused");
     while (admit_cycle.size() < enum_first + ENUM_WORDS && cycle < command_cycle + 100) idle(1);
     check(admit_cycle.size() == enum_first + ENUM_WORDS, "controller sent no ENUM");
