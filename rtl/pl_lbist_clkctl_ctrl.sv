@@ -19,6 +19,7 @@ module pl_lbist_clkctl_ctrl
     input pat_cfg_t i_active_pat,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input  logic i_start_checking,
     input  logic i_run_start,
     input  logic i_run_abort,
     output logic o_abort_done,
@@ -118,7 +119,7 @@ module pl_lbist_clkctl_ctrl
       TM_ON: begin
         if (i_run_start) begin
           tm_state_nxt = TM_RUN;
-        end else if (!i_test_mode) begin
+        end else if (!i_test_mode && !i_start_checking) begin
           tm_state_nxt = TM_EXIT;
           tm_count_nxt = switch_cycles;
         end

@@ -58,6 +58,7 @@ module pl_lbist_seq
     // Status
     output logic                         o_busy,
     output logic                         o_checking,
+    output logic                         o_start_checking,
     output logic                         o_apply_pending,
     output logic                         o_done,
     output logic                         o_pass,
@@ -102,6 +103,7 @@ module pl_lbist_seq
   logic checking_d1_r;
   logic pending_d1_r;
   logic tm_ready_d1_r;
+  logic test_mode_d1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,11 +111,13 @@ module pl_lbist_seq
       checking_d1_r <= 1'b0;
       pending_d1_r <= 1'b0;
       tm_ready_d1_r <= 1'b0;
+      test_mode_d1_r <= 1'b0;
     end else begin
       busy_d1_r <= busy_r;
       checking_d1_r <= o_checking;
       pending_d1_r <= o_apply_pending;
       tm_ready_d1_r <= i_tm_ready;
+      test_mode_d1_r <= i_test_mode;
     end
   end
 
@@ -122,11 +126,15 @@ module pl_lbist_seq
   logic start_busy;
   logic apply_take;
   logic apply_dup;
+  logic start_tm_ok;
 
-  assign start_take = i_start_req && !busy_d1_r && !checking_d1_r;
-  assign start_busy = i_start_req && (busy_d1_r || checking_d1_r);
-  assign apply_take = i_apply_req && busy_d1_r && !checking_d1_r && !pending_d1_r;
-  assign apply_dup  = i_apply_req && busy_d1_r && (checking_d1_r || pending_d1_r);
+  // TM_READY is still set in the cycle after a clear, so a START in that cycle must also see the
+  // request itself, or it would run with the clock controller already on its way out.
+  assign start_tm_ok = tm_ready_d1_r && test_mode_d1_r;
+  assign start_take  = i_start_req && !busy_d1_r && !checking_d1_r;
+  assign start_busy  = i_start_req && (busy_d1_r || checking_d1_r);
+  assign apply_take  = i_apply_req && busy_d1_r && !checking_d1_r && !pending_d1_r;
+  assign apply_dup   = i_apply_req && busy_d1_r && (checking_d1_r || pending_d1_r);
 
   // Configuration check
   logic check_stage1;
@@ -145,7 +153,7 @@ module pl_lbist_seq
       .i_rst_n       (i_rst_n),
       .i_req_valid   (start_take || apply_take),
       .i_req_apply   (apply_take),
-      .i_req_tm_ready(tm_ready_d1_r),
+      .i_req_tm_ready(start_tm_ok),
       .i_staged_run  (i_staged_run),
       .i_staged_pat  (i_staged_pat),
       .i_active_run  (i_active_run),
@@ -162,6 +170,22 @@ module pl_lbist_seq
   assign apply_accept = result_ok && result_apply && busy_r;
   assign o_copy_run = run_begin;
   assign o_checking = start_take || apply_take || check_stage1 || (result_valid && !result_apply);
+
+  // START check in progress
+  // The clock controller stays in test mode through the check of a START that test mode admitted,
+  // so that a clear in those cycles meets the run start and becomes its abort instead of an exit
+  // that the run start can no longer join.
+  logic [1:0] start_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_check_r <= '0;
+    end else begin
+      start_check_r <= {start_check_r[0], start_take && start_tm_ok};
+    end
+  end
+
+  assign o_start_checking = (start_take && start_tm_ok) || start_check_r != '0;
 
   // Errors
   logic err_valid_r;

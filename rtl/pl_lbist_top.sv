@@ -107,6 +107,7 @@ module pl_lbist_top
   logic cmd_ready;
   clk_cmd_t cmd;
   logic run_start;
+  logic start_checking;
   logic run_abort;
   logic abort_done;
   logic strobe;
@@ -244,6 +245,7 @@ module pl_lbist_top
       .i_ckpt_rd_data    (ckpt_rd_data),
       .o_busy            (busy),
       .o_checking        (checking),
+      .o_start_checking  (start_checking),
       .o_apply_pending   (apply_pending),
       .o_done            (run_done),
       .o_pass            (run_pass),
@@ -263,28 +265,29 @@ module pl_lbist_top
       .SE_PIPE_STAGES(SE_PIPE_STAGES),
       .HU_PIPE_STAGES(HU_PIPE_STAGES)
   ) u_clkctl (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_test_mode   (test_mode),
-      .i_active_run  (active_run),
-      .i_active_pat  (active_pat),
-      .i_run_start   (run_start),
-      .i_run_abort   (run_abort),
-      .o_abort_done  (abort_done),
-      .i_cmd_valid   (cmd_valid),
-      .i_cmd         (cmd),
-      .o_cmd_ready   (cmd_ready),
-      .o_tm_active   (tm_active),
-      .o_tm_ready    (tm_ready),
-      .o_strobe      (strobe),
-      .o_strobe_last (strobe_last),
-      .o_strobe_index(strobe_index),
-      .o_strobe_tag  (strobe_tag),
-      .o_cap_start   (cap_start),
-      .o_window_last (window_last),
-      .o_clk_gate_en (o_clk_gate_en),
-      .o_scan_en     (o_scan_en),
-      .o_hold_update (o_hold_update)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_test_mode     (test_mode),
+      .i_active_run    (active_run),
+      .i_active_pat    (active_pat),
+      .i_start_checking(start_checking),
+      .i_run_start     (run_start),
+      .i_run_abort     (run_abort),
+      .o_abort_done    (abort_done),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
+      .o_cmd_ready     (cmd_ready),
+      .o_tm_active     (tm_active),
+      .o_tm_ready      (tm_ready),
+      .o_strobe        (strobe),
+      .o_strobe_last   (strobe_last),
+      .o_strobe_index  (strobe_index),
+      .o_strobe_tag    (strobe_tag),
+      .o_cap_start     (cap_start),
+      .o_window_last   (window_last),
+      .o_clk_gate_en   (o_clk_gate_en),
+      .o_scan_en       (o_scan_en),
+      .o_hold_update   (o_hold_update)
   );
 
   pl_lbist_prpg #(

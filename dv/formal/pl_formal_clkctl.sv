@@ -329,6 +329,7 @@ module pl_formal_clkctl
       .i_test_mode   (test_mode_r),
       .i_active_run  (run),
       .i_active_pat  (pat),
+      .i_start_checking(busy_r && run_cycle_r < RUN_CYCLE_W'(RUN_CHECK_CYCLES)),
       .i_run_start   (run_start),
       .i_run_abort   (run_abort),
       .o_abort_done  (abort_done),

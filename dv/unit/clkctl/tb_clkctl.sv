@@ -50,6 +50,7 @@ module tb_clkctl
       .i_test_mode   (test_mode),
       .i_active_run  (active_run),
       .i_active_pat  (active_pat),
+      .i_start_checking(running && rc < 3),
       .i_run_start   (run_start),
       .i_run_abort   (run_abort),
       .o_abort_done  (abort_done),
