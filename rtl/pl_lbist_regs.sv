@@ -253,6 +253,7 @@ module pl_lbist_regs
   logic irq_nxt, irq_r;
   logic done_seen_r;
   logic aborted_seen_r;
+  logic interval_event_r;
   logic [MISR_WIDTH-1:0] sig_nxt, sig_r;
   logic [CKPT_IDX_W-1:0] sig_index_nxt, sig_index_r;
 
@@ -399,18 +400,20 @@ module pl_lbist_regs
   );
 
   // Interrupt status
-  // DONE and ABORTED count from the cycle in which their status bit rises, so that IRQ_STATUS
-  // and STATUS show them together. The flop only takes them at the end of that cycle.
+  // DONE, ABORTED and INTERVAL count from the cycle in which they first read 1 (DONE and ABORTED
+  // with STATUS, INTERVAL with SIG), so a clearing write in that cycle keeps them. The flop only
+  // takes them at the end of that cycle.
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_DONE] = i_done && !done_seen_r;
     irq_event[IRQ_ABORTED] = i_aborted && !aborted_seen_r;
     irq_event[IRQ_ERROR] = i_err_valid || cfg_locked;
-    irq_event[IRQ_INTERVAL] = i_sig_valid;
+    irq_event[IRQ_INTERVAL] = interval_event_r;
 
     irq_status_now = irq_status_r;
     irq_status_now[IRQ_DONE] = irq_status_r[IRQ_DONE] || irq_event[IRQ_DONE];
     irq_status_now[IRQ_ABORTED] = irq_status_r[IRQ_ABORTED] || irq_event[IRQ_ABORTED];
+    irq_status_now[IRQ_INTERVAL] = irq_status_r[IRQ_INTERVAL] || irq_event[IRQ_INTERVAL];
 
     irq_clear = write_slot[SLOT_IRQ_STATUS] ? write_data[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
@@ -615,6 +618,7 @@ module pl_lbist_regs
       irq_r <= 1'b0;
       done_seen_r <= 1'b0;
       aborted_seen_r <= 1'b0;
+      interval_event_r <= 1'b0;
       sig_r <= '0;
       sig_index_r <= '0;
       hold_sig_r <= '0;
@@ -646,6 +650,7 @@ module pl_lbist_regs
       irq_r <= irq_nxt;
       done_seen_r <= i_done;
       aborted_seen_r <= i_aborted;
+      interval_event_r <= i_sig_valid;
       sig_r <= sig_nxt;
       sig_index_r <= sig_index_nxt;
       hold_sig_r <= hold_sig_nxt;
