@@ -723,10 +723,11 @@ module pl_lbist_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_abort_req |-> !o_start_req && !o_apply_req);
 
-  a_requests_one_cycle :
+  // The two ports can serve CTRL writes in consecutive cycles, so pulses may follow each other,
+  // but each one belongs to exactly one write served in the cycle before.
+  a_requests_follow_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_start_req || o_abort_req || o_apply_req) |=>
-      !(o_start_req || o_abort_req || o_apply_req));
+      (o_start_req || o_abort_req || o_apply_req) |-> $past(write_slot[SLOT_CTRL]));
 
   // Refused writes leave no trace
   a_locked_write_ignored :
