@@ -97,9 +97,10 @@ Registers and sequencer
     checkpoint writes while ``i_busy`` or ``i_checking`` is high.
   * ``i_err_valid`` with ``i_err_code`` latches ERROR and sets IRQ_STATUS.ERROR at the end of the
     cycle. A CFG_LOCKED refusal in the same cycle loses.
-  * ``i_sig_valid`` latches the signature snapshot and the last interval index and sets
-    IRQ_STATUS.INTERVAL. ``i_done`` rising sets IRQ_STATUS.DONE, ``i_aborted`` rising sets
-    IRQ_STATUS.ABORTED.
+  * ``i_sig_valid`` latches the signature snapshot and the last interval index. IRQ_STATUS.INTERVAL
+    reads 1 from the next cycle, together with the new SIG. ``i_done`` rising sets
+    IRQ_STATUS.DONE, ``i_aborted`` rising sets IRQ_STATUS.ABORTED, each read 1 in that cycle. A
+    W1C in the cycle in which a bit first reads 1 leaves it set.
   * The checkpoint table is two 32-bit ``pl_lbist_ram`` instances, one for the low and one for
     the high words, so each word is written on its own. APB reads of the table use read port B
     from the setup phase. A TDR checkpoint read uses port B in a cycle without an APB setup read
@@ -117,6 +118,10 @@ Configuration check (inside the sequencer)
   been stable for two cycles, which the lock guarantees from the request on.
 
 Sequencer and clock controller
+  * ``o_start_checking`` is high in run cycles 0 to 2 of a START that test mode admitted
+    (TM_READY and the request both set in its access cycle). The clock controller does not leave
+    test-mode idle for an exit while it is high, so a clear during the check is still in test-mode
+    idle when ``o_run_start`` comes and turns into the run's abort.
   * ``o_run_start`` is a pulse in run cycle 3. The clock controller leaves test-mode idle and
     places the first shift pulse in run cycle *F* (8, or 16 with ``i_active_run.topup_en``, plus
     the first command's hold-update settle in ES). In ES it lowers hold update so that ``hu_cell``
