@@ -492,9 +492,10 @@ Exit (idle, request 1 to 0)
 
 Exit while BUSY
   Clearing the request while BUSY acts as an ABORT written in cycle *a*. When the run has ended
-  (BUSY low in cycle *y*), the exit sequence follows as if the request had been written in cycle
-  *y* - 2. Clearing the request during the START check lets the run start and
-  aborts it as if the clear had been written in run cycle 2.
+  (BUSY low in cycle *y*), the request of cycle *y* - 1 decides. If it is clear, the exit sequence
+  follows as if it had been written in cycle *y* - 2. A later change of the request acts as in
+  idle. Clearing the request during the START check lets the run start and aborts it as if the
+  clear had been written in run cycle 2.
 
 Entry while an exit is in progress, or exit while an entry is in progress, waits for the current
 sequence to finish and then starts the opposite one in the first cycle of the state reached, as
