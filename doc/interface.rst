@@ -418,7 +418,7 @@ Checks
      - START while BUSY or CHECKING (the START is ignored; the run goes on)
    * - 0x02
      - ``START_NO_TM``
-     - START while STATUS.TM_READY is low
+     - START with STATUS.TM_READY or the test mode request low in its access cycle
    * - 0x03
      - ``APPLY_PENDING``
      - APPLY while an APPLY is pending or being checked (the second APPLY is ignored)
@@ -494,14 +494,21 @@ Exit while BUSY
   Clearing the request while BUSY acts as an ABORT written in cycle *a*. When the run has ended
   (BUSY low in cycle *y*), the request of cycle *y* - 1 decides. If it is clear, the exit sequence
   follows as if it had been written in cycle *y* - 2. A later change of the request acts as in
-  idle. Clearing the request during the START check lets the run start and aborts it as if the
-  clear had been written in run cycle 2.
+  idle.
+
+  For a START that passes the ``START_NO_TM`` check, a change of the request during the START
+  check (run cycles 0 to 2) acts as if it had been written in run cycle 2, so the request of run
+  cycle 3 decides. If that request is clear and the START is accepted, the run starts and is
+  aborted as by an ABORT written in run cycle 2. If it is clear and the START is refused, the idle
+  exit follows as if the clear had been written in run cycle 2.
 
 Entry while an exit is in progress, or exit while an entry is in progress, waits for the current
 sequence to finish and then starts the opposite one in the first cycle of the state reached, as
 if the request had changed in that cycle. An exit followed at once by an entry therefore gives the
 gate enables one high cycle, and an entry followed at once by an exit gives TM_READY one high
-cycle. START is refused unless TM_READY is set.
+cycle. Note that TM_READY still reads 1 in the cycle after a clear is written. A START in that
+cycle is refused with ``START_NO_TM`` because the request is already clear, and the clear gives
+the idle exit of its own write.
 
 Run timeline
 ------------
