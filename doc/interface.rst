@@ -572,11 +572,14 @@ Pattern boundary
   A pending APPLY is copied at the end of *K*. The capture event in progress, with its settle
   windows and the gap after it, belongs to the old pattern, and the next pattern's load runs on
   the new fields. The unload of the old pattern's response is masked by the old pattern's masks.
+  A copy at the boundary of the last pattern applies to the final unload, which is still masked by
+  the old pattern's masks.
 
 Run cycle counter
   CYCLES reads the current run cycle while BUSY. It reads 3 in run cycle 3, counts every cycle and
   stops in the cycle in which BUSY clears, holding that cycle's run cycle number. A refused START
-  leaves it unchanged.
+  leaves it unchanged. During the START check (run cycles 0 to 2) CYCLES and RESULT keep their
+  values. An accepted START clears RESULT[15:0] at the end of run cycle 2.
 
 Pattern counter
   PATTERN counts a capture event at the end of the last cycle of its window, *B* + *W* - 1, and
