@@ -631,9 +631,10 @@ Commit point and abort
     active configuration in cycle *x*. Disabled domains get the hold-update rise at *B* + *W* too.
 
   In both cases ABORTED and IRQ_STATUS.ABORTED are set in cycle *y*, DONE, PASS and FAIL stay low,
-  and PATTERN counts the finished windows. No interval closes after cycle *x*. A close whose last
-  strobe came before *x* still gives its signature at *t* + 3, even after *y*, and it is not
-  compared. An ABORT while not BUSY
+  and PATTERN counts the finished windows. No interval closes after cycle *x*, except the LOS
+  close in cycle *B* of a window that finishes. A close whose last strobe is in cycle *x* or
+  earlier still gives its signature at *t* + 3 and sets IRQ_STATUS.INTERVAL in *t* + 4, even after
+  *y*. It is compared only if BUSY is still set in *t* + 3. An ABORT while not BUSY
   has no effect, including during the START check. An ABORT that acts in the final unload or in
   the cycles after it aborts the run, unless it acts in or after the cycle in which BUSY clears.
 
