@@ -677,8 +677,9 @@ Generator
   x^43 + 1, which is primitive, so the ring runs through every nonzero state. No flop has more
   than one feedback XOR, and no connection spans more than seven flops along the ring. The eight
   channel injectors sit on flops 4, 12, 20, 28, 36, 44, 52 and 60 (``INJECT_POS[i]`` = 8 *i* + 4),
-  which have no feedback XOR. The tables live in the package ``pl_lbist_tables_pkg``, generated
-  by the table script, which refuses to write them unless the polynomial is primitive.
+  which have no feedback XOR. The package ``pl_lbist_tables_pkg`` holds these tables together
+  with ``PS_TAPS`` and ``COMPACT_COLS`` (see Stimulus and Compactor). The table script generates
+  it and refuses to write it unless the polynomial is primitive.
 
 Strobes
   Strobe *j* = 0, 1, 2, ... counts the data-path steps of the run: one for every shift of every
