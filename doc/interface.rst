@@ -721,8 +721,8 @@ Compactor
   one, two or any odd number of wrong unmasked chains in one strobe change at least one output.
 
 MISR
-  The MISR is 64 bits, zero at run start and after each interval signature. For every compacted
-  strobe, *M* becomes ``R_M(M) xor spread(y)``. ``R_M`` is an internal-XOR shift with
+  The MISR is 64 bits. It reads 0 from run cycle 4 and after each interval signature. For every
+  compacted strobe, *M* becomes ``R_M(M) xor spread(y)``. ``R_M`` is an internal-XOR shift with
   ``R_M(M)[0] = M[63]`` and ``R_M(M)[i] = M[i-1] xor (MISR_POLY[i] and M[63])`` for *i* = 1 to 63,
   where ``MISR_POLY`` = x^64 + x^63 + x^61 + x^60 + 1 (bit *i* is the coefficient of x^i).
   ``spread(y)`` puts compactor output *o* on
