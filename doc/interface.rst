@@ -793,7 +793,7 @@ Seed beats
 Scan-out
   With channel scan-out on, every compacted strobe in cycle *t* sends compactor outputs 0 to 7 in
   cycle *t* + 3 and outputs 8 to 15 in cycle *t* + 4, with ``o_chan_out_valid`` high in both.
-  Otherwise ``o_chan_out`` is 0 and the valid is low.
+  In every other cycle ``o_chan_out`` is 0 and the valid is low.
 
 Interrupts
 ----------
