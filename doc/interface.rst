@@ -853,7 +853,9 @@ Resets
   clocked, and the partition state is void after an interrupted test. No pulse is ever cut short.
 
 ``i_trst_n``
-  Must be asserted once after power-on before the TCK side is used. Resets the TCK side only: the shift register, the pending request and the sticky flags. A
+  Must be asserted once after power-on before the TCK side is used. It is sampled at the rising
+  edges of ``i_tck``, so TCK must run while it is low, and it must be low over at least one rising
+  edge. Resets the TCK side only: the shift register, the pending request and the sticky flags. A
   request that the ``i_clk`` side has already started finishes there, and its answer is dropped.
 
 Test data register
