@@ -773,8 +773,11 @@ reads 0, in the window and for the controller's own checks and loads.
      - RO
      - Word *i* of the fuse and readback buffer at 0x400 + 4 *i*
 
-An ``ERR`` bit set in the same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is an event of
-its own and can be cleared while ``ERR`` bits stay set.
+``HDR_ERR``, ``TRUNC``, ``FRAMING_ERR`` and ``GAP_ERR`` read 1 from the cycle in which the word that
+causes them is admitted, ``PIN_IGNORED`` from the cycle in which the dropped word would have been
+admitted, and ``TX_OVERFLOW`` from the cycle after the refused write. An ``ERR`` bit set in the
+same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is an event of its own and can be cleared
+while ``ERR`` bits stay set.
 
 Repair controller
 -----------------
