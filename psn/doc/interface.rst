@@ -618,7 +618,8 @@ end. A change written to ``CTRL.SRC`` is pending from the cycle after the access
 in the first cycle *g* in which no frame of the active source is open after the word on
 ``o_ring``; a change to the pins also waits until no gap runs, so after a gap that ends in cycle
 *n* + *G* the first pin word can be admitted in *n* + *G* + 2. The old source takes nothing after *g*, ``STATUS`` shows the
-new source from *g* + 1, and the new source can be admitted from *g* + 1. A source that pauses in mid-frame keeps the
+new source from *g* + 1, and the new source can be admitted from *g* + 1. The controller's own
+request for the ring also shows as change pending. A source that pauses in mid-frame keeps the
 ring, and its pause is idle cycles.
 
 Tester pins
@@ -935,8 +936,9 @@ to the record's value and every other memory to 0. The run ends when the last wo
 has come by then; for a node check that fails, the run's last frame is the last identity READ
 (codes 8 and 9) or the ``CTRL`` READ that shows it (code 14). ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
 ``IRQ_STATUS.REPAIR_DONE`` (and ``o_irq``, if enabled) from *d* + 3. A failed run shows the same
-one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
-and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails, the host takes no word in the cycle in which the
+one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N* and
+``REPAIR_DONE`` is raised. The ring goes back to ``CTRL.SRC`` as if ``CTRL.SRC`` had been written
+in the cycle in which the run shows done or failed. When a return is lost (code 13), the run fails, the host takes no word in the cycle in which the
 failure shows, and it flushes from the next cycle.
 
 Readback and soft repair
