@@ -678,9 +678,10 @@ Flush
 
 ENUM result
   When the first word of an ENUM is admitted in cycle *n* and returns on ``i_ring`` in cycle *d*,
-  the ring latency is *d* - *n*. In the cycle after the last bus word of the returned count word is
-  on ``i_ring``, ``ENUM`` takes the node count and the latency, ``ENUM_DONE`` is raised, ``NODE_OVERFLOW`` is set if the count is 63 and
-  ``LATENCY_ERR`` if the latency is above ``MAX_RING_LATENCY``.
+  the ring latency is *d* - *n*. From the cycle after the last bus word of the returned count word
+  is on ``i_ring``, ``ENUM`` reads the node count and the latency and ``ENUM_DONE`` is set, and
+  ``NODE_OVERFLOW`` is set if the count is 63 and ``LATENCY_ERR`` if the latency is above
+  ``MAX_RING_LATENCY``.
 
 Registers
 ~~~~~~~~~
