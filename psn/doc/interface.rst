@@ -672,9 +672,10 @@ Flush
   returned word and clears its route FIFO and in-flight counts until it has seen
   ``MAX_RING_LATENCY`` consecutive cycles without a valid word on ``i_ring``. ``STATUS.FLUSHING``
   is 1 meanwhile. A ``CTRL.FLUSH`` written during a flush restarts the count. A flush closes the
-  host's open frame and ends any gap. A ``CTRL.FLUSH`` written while the repair controller has the
-  ring (from the cycle in which the change to it takes effect until the change back) is ignored
-  with ``o_pslverr``. A flush is needed after a node or stage alone was reset with words in the ring.
+  host's open frame and ends any gap. A ``CTRL`` write with ``FLUSH`` set while the repair
+  controller has the ring (from the cycle in which the change to it takes effect until the change
+  back) is ignored whole, ``SRC`` included, with ``o_pslverr``. A flush is needed after a node or
+  stage alone was reset with words in the ring.
 
 ENUM result
   When the first word of an ENUM is admitted in cycle *n* and returns on ``i_ring`` in cycle *d*,
