@@ -934,7 +934,9 @@ The LOAD payload is paced: with the header's last word admitted in cycle *H*, pa
 admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD is admitted from cycle
 *H* + 1 + (*N* + 1) ``W``, where *N* is its number of payload words, so that the node's last
 shifts and its update pulse come while it is still in test mode. The image of a chain sets each memory with a record
-to the record's value and every other memory to 0. The run ends when the last word of its last frame is on ``i_ring`` in cycle *d*, so every update
+to the record's value and every other memory to 0. The ``ADDR`` field of the controller's ENUM,
+the ``FIRST`` and ``LAST`` bits of its LOADs and the payload of a recirculating LOAD are not specified.
+The run ends when the last word of its last frame is on ``i_ring`` in cycle *d*, so every update
 has come by then; for a node check that fails, the run's last frame is the last identity READ
 (codes 8 and 9) or the ``CTRL`` READ that shows it (code 14). ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
 ``IRQ_STATUS.REPAIR_DONE`` (and ``o_irq``, if enabled) from *d* + 3. A failed run shows the same
