@@ -692,9 +692,9 @@ readback window, which take one wait cycle. ``o_pready`` is low while the host i
 ``o_pslverr`` is set for an address that is not listed, a write to a read-only register, a write
 to the TX FIFO when it is full (which also sets ``TX_OVERFLOW``), a read of the RX FIFO when it
 is empty, and a write with ``i_pstrb`` other than all ones (which writes nothing). Write-only
-registers read 0 without an error. A read of the buffer window in the same cycle as the
-controller writes that word returns the old word. A word that has not been written since reset
-reads 0, in the window and for the controller's own checks and loads.
+registers read 0 without an error. A read of the buffer window returns the word as it is in the
+read's first access cycle, so a controller write in that cycle is not seen. A word that has not
+been written since reset reads 0, in the window and for the controller's own checks and loads.
 
 .. list-table::
    :header-rows: 1
