@@ -418,7 +418,7 @@ Checks
      - START while BUSY or CHECKING (the START is ignored; the run goes on)
    * - 0x02
      - ``START_NO_TM``
-     - START while STATUS.TM_READY is low
+     - START with STATUS.TM_READY or the test mode request low in its access cycle
    * - 0x03
      - ``APPLY_PENDING``
      - APPLY while an APPLY is pending or being checked (the second APPLY is ignored)
@@ -492,15 +492,23 @@ Exit (idle, request 1 to 0)
 
 Exit while BUSY
   Clearing the request while BUSY acts as an ABORT written in cycle *a*. When the run has ended
-  (BUSY low in cycle *y*), the exit sequence follows as if the request had been written in cycle
-  *y* - 2. Clearing the request during the START check lets the run start and
-  aborts it as if the clear had been written in run cycle 2.
+  (BUSY low in cycle *y*), the request of cycle *y* - 1 decides. If it is clear, the exit sequence
+  follows as if it had been written in cycle *y* - 2. A later change of the request acts as in
+  idle.
+
+  For a START that passes the ``START_NO_TM`` check, a change of the request during the START
+  check (run cycles 0 to 2) acts as if it had been written in run cycle 2, so the request of run
+  cycle 3 decides. If that request is clear and the START is accepted, the run starts and is
+  aborted as by an ABORT written in run cycle 2. If it is clear and the START is refused, the idle
+  exit follows as if the clear had been written in run cycle 2.
 
 Entry while an exit is in progress, or exit while an entry is in progress, waits for the current
 sequence to finish and then starts the opposite one in the first cycle of the state reached, as
 if the request had changed in that cycle. An exit followed at once by an entry therefore gives the
 gate enables one high cycle, and an entry followed at once by an exit gives TM_READY one high
-cycle. START is refused unless TM_READY is set.
+cycle. Note that TM_READY still reads 1 in the cycle after a clear is written. A START in that
+cycle is refused with ``START_NO_TM`` because the request is already clear, and the clear gives
+the idle exit of its own write.
 
 Run timeline
 ------------
@@ -564,11 +572,14 @@ Pattern boundary
   A pending APPLY is copied at the end of *K*. The capture event in progress, with its settle
   windows and the gap after it, belongs to the old pattern, and the next pattern's load runs on
   the new fields. The unload of the old pattern's response is masked by the old pattern's masks.
+  A copy at the boundary of the last pattern applies to the final unload, which is still masked by
+  the old pattern's masks.
 
 Run cycle counter
   CYCLES reads the current run cycle while BUSY. It reads 3 in run cycle 3, counts every cycle and
   stops in the cycle in which BUSY clears, holding that cycle's run cycle number. A refused START
-  leaves it unchanged.
+  leaves it unchanged. During the START check (run cycles 0 to 2) CYCLES and RESULT keep their
+  values. An accepted START clears RESULT[15:0] at the end of run cycle 2.
 
 Pattern counter
   PATTERN counts a capture event at the end of the last cycle of its window, *B* + *W* - 1, and
@@ -620,9 +631,10 @@ Commit point and abort
     active configuration in cycle *x*. Disabled domains get the hold-update rise at *B* + *W* too.
 
   In both cases ABORTED and IRQ_STATUS.ABORTED are set in cycle *y*, DONE, PASS and FAIL stay low,
-  and PATTERN counts the finished windows. No interval closes after cycle *x*. A close whose last
-  strobe came before *x* still gives its signature at *t* + 3, even after *y*, and it is not
-  compared. An ABORT while not BUSY
+  and PATTERN counts the finished windows. No interval closes after cycle *x*, except the LOS
+  close in cycle *B* of a window that finishes. A close whose last strobe is in cycle *x* or
+  earlier still gives its signature at *t* + 3 and sets IRQ_STATUS.INTERVAL in *t* + 4, even after
+  *y*. It is compared only if BUSY is still set in *t* + 3. An ABORT while not BUSY
   has no effect, including during the START check. An ABORT that acts in the final unload or in
   the cycles after it aborts the run, unless it acts in or after the cycle in which BUSY clears.
 
@@ -665,8 +677,9 @@ Generator
   x^43 + 1, which is primitive, so the ring runs through every nonzero state. No flop has more
   than one feedback XOR, and no connection spans more than seven flops along the ring. The eight
   channel injectors sit on flops 4, 12, 20, 28, 36, 44, 52 and 60 (``INJECT_POS[i]`` = 8 *i* + 4),
-  which have no feedback XOR. The tables live in the package ``pl_lbist_tables_pkg``, generated
-  by the table script, which refuses to write them unless the polynomial is primitive.
+  which have no feedback XOR. The package ``pl_lbist_tables_pkg`` holds these tables together
+  with ``PS_TAPS`` and ``COMPACT_COLS`` (see Stimulus and Compactor). The table script generates
+  it and refuses to write it unless the polynomial is primitive.
 
 Strobes
   Strobe *j* = 0, 1, 2, ... counts the data-path steps of the run: one for every shift of every
@@ -708,8 +721,8 @@ Compactor
   one, two or any odd number of wrong unmasked chains in one strobe change at least one output.
 
 MISR
-  The MISR is 64 bits, zero at run start and after each interval signature. For every compacted
-  strobe, *M* becomes ``R_M(M) xor spread(y)``. ``R_M`` is an internal-XOR shift with
+  The MISR is 64 bits. It reads 0 from run cycle 4 and after each interval signature. For every
+  compacted strobe, *M* becomes ``R_M(M) xor spread(y)``. ``R_M`` is an internal-XOR shift with
   ``R_M(M)[0] = M[63]`` and ``R_M(M)[i] = M[i-1] xor (MISR_POLY[i] and M[63])`` for *i* = 1 to 63,
   where ``MISR_POLY`` = x^64 + x^63 + x^61 + x^60 + 1 (bit *i* is the coefficient of x^i).
   ``spread(y)`` puts compactor output *o* on
@@ -780,7 +793,7 @@ Seed beats
 Scan-out
   With channel scan-out on, every compacted strobe in cycle *t* sends compactor outputs 0 to 7 in
   cycle *t* + 3 and outputs 8 to 15 in cycle *t* + 4, with ``o_chan_out_valid`` high in both.
-  Otherwise ``o_chan_out`` is 0 and the valid is low.
+  In every other cycle ``o_chan_out`` is 0 and the valid is low.
 
 Interrupts
 ----------
@@ -840,7 +853,9 @@ Resets
   clocked, and the partition state is void after an interrupted test. No pulse is ever cut short.
 
 ``i_trst_n``
-  Must be asserted once after power-on before the TCK side is used. Resets the TCK side only: the shift register, the pending request and the sticky flags. A
+  Must be asserted once after power-on before the TCK side is used. It is sampled at the rising
+  edges of ``i_tck``, so TCK must run while it is low, and it must be low over at least one rising
+  edge. Resets the TCK side only: the shift register, the pending request and the sticky flags. A
   request that the ``i_clk`` side has already started finishes there, and its answer is dropped.
 
 Test data register

@@ -618,7 +618,8 @@ end. A change written to ``CTRL.SRC`` is pending from the cycle after the access
 in the first cycle *g* in which no frame of the active source is open after the word on
 ``o_ring``; a change to the pins also waits until no gap runs, so after a gap that ends in cycle
 *n* + *G* the first pin word can be admitted in *n* + *G* + 2. The old source takes nothing after *g*, ``STATUS`` shows the
-new source from *g* + 1, and the new source can be admitted from *g* + 1. A source that pauses in mid-frame keeps the
+new source from *g* + 1, and the new source can be admitted from *g* + 1. The controller's own
+request for the ring also shows as change pending. A source that pauses in mid-frame keeps the
 ring, and its pause is idle cycles.
 
 Tester pins
@@ -671,15 +672,17 @@ Flush
   returned word and clears its route FIFO and in-flight counts until it has seen
   ``MAX_RING_LATENCY`` consecutive cycles without a valid word on ``i_ring``. ``STATUS.FLUSHING``
   is 1 meanwhile. A ``CTRL.FLUSH`` written during a flush restarts the count. A flush closes the
-  host's open frame and ends any gap. A ``CTRL.FLUSH`` written while the repair controller has the
-  ring (from the cycle in which the change to it takes effect until the change back) is ignored
-  with ``o_pslverr``. A flush is needed after a node or stage alone was reset with words in the ring.
+  host's open frame and ends any gap. A ``CTRL`` write with ``FLUSH`` set while the repair
+  controller has the ring (from the cycle in which the change to it takes effect until the change
+  back) is ignored whole, ``SRC`` included, with ``o_pslverr``. A flush is needed after a node or
+  stage alone was reset with words in the ring.
 
 ENUM result
   When the first word of an ENUM is admitted in cycle *n* and returns on ``i_ring`` in cycle *d*,
-  the ring latency is *d* - *n*. In the cycle after the last bus word of the returned count word is
-  on ``i_ring``, ``ENUM`` takes the node count and the latency, ``ENUM_DONE`` is raised, ``NODE_OVERFLOW`` is set if the count is 63 and
-  ``LATENCY_ERR`` if the latency is above ``MAX_RING_LATENCY``.
+  the ring latency is *d* - *n*. From the cycle after the last bus word of the returned count word
+  is on ``i_ring``, ``ENUM`` reads the node count and the latency and ``ENUM_DONE`` is set, and
+  ``NODE_OVERFLOW`` is set if the count is 63 and ``LATENCY_ERR`` if the latency is above
+  ``MAX_RING_LATENCY``.
 
 Registers
 ~~~~~~~~~
@@ -689,9 +692,9 @@ readback window, which take one wait cycle. ``o_pready`` is low while the host i
 ``o_pslverr`` is set for an address that is not listed, a write to a read-only register, a write
 to the TX FIFO when it is full (which also sets ``TX_OVERFLOW``), a read of the RX FIFO when it
 is empty, and a write with ``i_pstrb`` other than all ones (which writes nothing). Write-only
-registers read 0 without an error. A read of the buffer window in the same cycle as the
-controller writes that word returns the old word. A word that has not been written since reset
-reads 0, in the window and for the controller's own checks and loads.
+registers read 0 without an error. A read of the buffer window returns the word as it is in the
+read's first access cycle, so a controller write in that cycle is not seen. A word that has not
+been written since reset reads 0, in the window and for the controller's own checks and loads.
 
 .. list-table::
    :header-rows: 1
@@ -773,8 +776,11 @@ reads 0, in the window and for the controller's own checks and loads.
      - RO
      - Word *i* of the fuse and readback buffer at 0x400 + 4 *i*
 
-An ``ERR`` bit set in the same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is an event of
-its own and can be cleared while ``ERR`` bits stay set.
+``HDR_ERR``, ``TRUNC``, ``FRAMING_ERR`` and ``GAP_ERR`` read 1 from the cycle in which the word that
+causes them is admitted, ``PIN_IGNORED`` from the cycle in which the dropped word would have been
+admitted, and ``TX_OVERFLOW`` from the cycle after the refused write. An ``ERR`` bit set in the
+same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is an event of its own and can be cleared
+while ``ERR`` bits stay set.
 
 Repair controller
 -----------------
@@ -928,12 +934,15 @@ The LOAD payload is paced: with the header's last word admitted in cycle *H*, pa
 admitted in cycle *H* + 1 + (*n* + 1) ``W``, and the frame after the LOAD is admitted from cycle
 *H* + 1 + (*N* + 1) ``W``, where *N* is its number of payload words, so that the node's last
 shifts and its update pulse come while it is still in test mode. The image of a chain sets each memory with a record
-to the record's value and every other memory to 0. The run ends when the last word of its last frame is on ``i_ring`` in cycle *d*, so every update
+to the record's value and every other memory to 0. The ``ADDR`` field of the controller's ENUM,
+the ``FIRST`` and ``LAST`` bits of its LOADs and the payload of a recirculating LOAD are not specified.
+The run ends when the last word of its last frame is on ``i_ring`` in cycle *d*, so every update
 has come by then; for a node check that fails, the run's last frame is the last identity READ
 (codes 8 and 9) or the ``CTRL`` READ that shows it (code 14). ``REPAIR_STATUS`` shows done and ``o_repair_fail`` is 0 from *d* + 2, and
 ``IRQ_STATUS.REPAIR_DONE`` (and ``o_irq``, if enabled) from *d* + 3. A failed run shows the same
-one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N*, ``REPAIR_DONE`` is raised,
-and the ring goes back to ``CTRL.SRC``. When a return is lost (code 13), the run fails, the host takes no word in the cycle in which the
+one-cycle step between ``o_repair_fail`` and the interrupt. The state is then done, ``RECORDS_APPLIED`` is *N* and
+``REPAIR_DONE`` is raised. The ring goes back to ``CTRL.SRC`` as if ``CTRL.SRC`` had been written
+in the cycle in which the run shows done or failed. When a return is lost (code 13), the run fails, the host takes no word in the cycle in which the
 failure shows, and it flushes from the next cycle.
 
 Readback and soft repair
