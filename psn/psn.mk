@@ -110,6 +110,15 @@ psn-unit-repair_ctrl: psn-unit-repair_ctrl-w16 psn-unit-repair_ctrl-w32
 psn-unit-repair_ctrl-w%:
 	$(call psn_unit_run,repair_ctrl,$(PSN_BUILD)/unit/repair_ctrl_w$*,-GW=$*)
 
+# The clock cell declares no time unit and takes the compile's default, so its test is built
+# twice, with the cell at 1 ps and at 1 ns, each in a folder of its own. At 1 ns the cell sees
+# times that are not whole numbers of its unit.
+psn-unit-clock_cell: psn-unit-clock_cell-1ps psn-unit-clock_cell-1ns
+	@echo "psn unit clock_cell passed with the cell at a time unit of 1 ps and of 1 ns"
+
+psn-unit-clock_cell-%:
+	$(call psn_unit_run,clock_cell,$(PSN_BUILD)/unit/clock_cell_$*,--timescale $*/1ps)
+
 # Inside psn-test every testbench is built first, and the tests then run with PSN_TB_PREBUILT set
 # and never build. A testbench build removes its old binary first, so that a test never runs one
 # whose build failed. Each test runs in a make of its own, and tests that rebuilt a shared testbench

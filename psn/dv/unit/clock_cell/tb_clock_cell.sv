@@ -90,6 +90,7 @@ module tb_clock_cell;
   int unsigned pulses_left = 0;
   int unsigned pulses_chosen = 0;
   bit core_gating = 1'b0;
+  bit func_en_held = 1'b0;
 
   // Effective select (reset selects the functional clock) and the time from which the selected
   // side must carry every enabled edge
@@ -126,16 +127,16 @@ module tb_clock_cell;
     end
   end
 
-  // The controller gates its own clock at random outside test mode. In test mode it keeps the
-  // gate closed but for the capture pulses, which it gives after it has seen the request and
-  // before it raises the acknowledge.
+  // The controller gates its own clock at random outside test mode, unless func_en_held keeps the
+  // gate open. In test mode it keeps the gate closed but for the capture pulses, which it gives
+  // after it has seen the request and before it raises the acknowledge.
   always @(posedge func_clk) begin
     bit req_seen;
     req_seen = req_sync[1];
     req_sync = {req_sync[0], cap_req};
     #(CORE_DELAY);
     if (!test_mode || core_gating) begin
-      func_en = 1'($urandom_range(3) != 0);
+      func_en = func_en_held ? 1'b1 : 1'($urandom_range(3) != 0);
       cap_ack = 1'b0;
       core_state = CORE_IDLE;
     end else begin
@@ -179,6 +180,7 @@ module tb_clock_cell;
   int unsigned expected_settled = 0;
   int unsigned seen_settled = 0;
   int unsigned phases_checked = 0;
+  int unsigned least_phases = 0;
   int unsigned func_pulses_clk_en_low = 0;
   int unsigned clk_pulses_func_en_high = 0;
   realtime core_edge_at = -1.0;
@@ -189,6 +191,7 @@ module tb_clock_cell;
     least = (func_half < CLK_HALF) ? func_half : CLK_HALF;
     if (core_edge_at >= 0.0) begin
       phases_checked++;
+      if ($realtime - core_edge_at == least) least_phases++;
       check($realtime - core_edge_at >= least, $sformatf(
             "core clock %s phase of %0t", core_clk ? "low" : "high", $realtime - core_edge_at));
     end
@@ -342,6 +345,19 @@ module tb_clock_cell;
     clk_en_nxt = 1'b1;
   endtask
 
+  // Steady functional mode with both gates held open. With a functional clock faster than i_clk
+  // every core phase then lasts exactly the least phase, which the cell must accept.
+  task automatic steady_functional(input int unsigned length);
+    int unsigned least_before;
+    least_before = least_phases;
+    func_en_held = 1'b1;
+    clk_en_nxt   = 1'b1;
+    cycles(length);
+    func_en_held = 1'b0;
+    check(least_phases - least_before >= 2 * length, $sformatf(
+          "only %0d core phases at the least length", least_phases - least_before));
+  endtask
+
   // Select and both enables changed at random, also in the middle of a switch
   task automatic random_round(input int unsigned length);
     random_mode = 1'b1;
@@ -444,6 +460,15 @@ module tb_clock_cell;
       check(seen_settled > settled_before, "no settled pulses in a phase");
     end
 
+    // Functional clock faster than i_clk. We keep its half period off whole nanoseconds, because
+    // this late in the run, edges that share one fraction of a nanosecond carry the same rounding
+    // error at a 1 ns unit, and their differences come out exact.
+    enter_test_mode();
+    set_func_period(900.0);
+    cycles(mux_settle);
+    exit_test_mode();
+    steady_functional(PHASE_CYCLES / 4);
+
     #(CLK_HALF / 2.0);
     check(expected_settled > 10000, "too few settled edges");
     check(clk_pulses > 2000 && func_pulses > 2000, "too few pulses of one clock");
@@ -454,7 +479,8 @@ module tb_clock_cell;
     $display("%0d core pulses, %0d from i_clk, %0d from the functional clock, %0d settled",
              core_pulses, clk_pulses, func_pulses, seen_settled);
     $display("%0d enabled edges after settling, each checked for its pulse", expected_settled);
-    $display("%0d handshake captures, %0d core phases measured", captures, phases_checked);
+    $display("%0d handshake captures, %0d core phases measured, %0d of them at the least length",
+             captures, phases_checked, least_phases);
     $display("%0d functional pulses with i_clk_en low, %0d i_clk pulses with i_func_en high",
              func_pulses_clk_en_low, clk_pulses_func_en_high);
 
