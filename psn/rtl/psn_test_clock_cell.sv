@@ -139,13 +139,20 @@ module psn_test_clock_cell (
   ));
 
   // Least high and low phase of the core clock. The high phases of both clocks are measured as
-  // they run, and the check starts once one of them has been seen.
-  realtime clk_rise_time;
-  realtime func_rise_time;
-  realtime clk_high;
-  realtime func_high;
-  realtime core_edge_time;
-  realtime least_phase;
+  // they run, and the check starts once one of them has been seen. Times are taken in whole
+  // femtoseconds, because the cell runs in the time unit of its compile, and differences of
+  // $realtime in a coarse unit carry rounding errors that make equal phases compare unequal.
+  function automatic longint now_fs();
+    return longint'($realtime * (1.0e15 / 1s));
+  endfunction
+
+  longint clk_rise_time;
+  longint func_rise_time;
+  longint clk_high;
+  longint func_high;
+  longint core_edge_time;
+  longint least_phase;
+  longint core_phase;
   bit clk_rise_seen;
   bit func_rise_seen;
   bit clk_high_seen;
@@ -158,33 +165,33 @@ module psn_test_clock_cell (
     clk_high_seen = 1'b0;
     func_high_seen = 1'b0;
     core_edge_seen = 1'b0;
-    clk_rise_time = 0.0;
-    func_rise_time = 0.0;
-    clk_high = 0.0;
-    func_high = 0.0;
-    core_edge_time = 0.0;
+    clk_rise_time = 0;
+    func_rise_time = 0;
+    clk_high = 0;
+    func_high = 0;
+    core_edge_time = 0;
   end
 
   always @(posedge i_clk) begin
-    clk_rise_time <= $realtime;
+    clk_rise_time <= now_fs();
     clk_rise_seen <= 1'b1;
   end
 
   always @(negedge i_clk) begin
     if (clk_rise_seen) begin
-      clk_high <= $realtime - clk_rise_time;
+      clk_high <= now_fs() - clk_rise_time;
       clk_high_seen <= 1'b1;
     end
   end
 
   always @(posedge i_func_clk) begin
-    func_rise_time <= $realtime;
+    func_rise_time <= now_fs();
     func_rise_seen <= 1'b1;
   end
 
   always @(negedge i_func_clk) begin
     if (func_rise_seen) begin
-      func_high <= $realtime - func_rise_time;
+      func_high <= now_fs() - func_rise_time;
       func_high_seen <= 1'b1;
     end
   end
@@ -197,18 +204,19 @@ module psn_test_clock_cell (
   end
 
   always @(o_core_clk) begin
+    core_phase = now_fs() - core_edge_time;
     if (core_edge_seen && (clk_high_seen || func_high_seen)) begin
       a_no_short_phase :
-      assert ($realtime - core_edge_time >= least_phase)
+      assert (core_phase >= least_phase)
       else
         $error(
-            "core clock %s phase of %0t is shorter than %0t",
+            "core clock %s phase of %0d fs is shorter than %0d fs",
             o_core_clk ? "low" : "high",
-            $realtime - core_edge_time,
+            core_phase,
             least_phase
         );
     end
-    core_edge_time <= $realtime;
+    core_edge_time <= now_fs();
     core_edge_seen <= 1'b1;
   end
 `endif
