@@ -198,7 +198,7 @@ in the specification.
        to the register file, one cycle apart.
      - low
      - Both say that any APB access phase defers the TDR request.
-     - ``unit-tdr`` serves 1,143 requests behind APB access phases, but an unmapped address among
+     - ``unit-tdr`` serves 1,140 requests behind APB access phases, but an unmapped address among
        them is not counted. Passing.
 
 Claims that held
