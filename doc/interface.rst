@@ -499,8 +499,8 @@ Exit while BUSY
   For a START that passes the ``START_NO_TM`` check, a change of the request during the START
   check (run cycles 0 to 2) acts as if it had been written in run cycle 2, so the request of run
   cycle 3 decides. If that request is clear and the START is accepted, the run starts and is
-  aborted as by an ABORT written in run cycle 2. If it is clear and the START is refused, the idle
-  exit follows as if the clear had been written in run cycle 2.
+  aborted as by an ABORT that acts from run cycle 4 (*x* = run cycle 4). If it is clear and the
+  START is refused, the idle exit follows as if the clear had been written in run cycle 2.
 
 Entry while an exit is in progress, or exit while an entry is in progress, waits for the current
 sequence to finish and then starts the opposite one in the first cycle of the state reached, as
