@@ -171,6 +171,7 @@ package tb_regs_model_pkg;
     bit apply_req;
     bit done_before;
     bit aborted_before;
+    bit sig_valid_before;
     bit active_known;
     run_cfg_t active_run;
     pat_cfg_t active_pat;
@@ -258,6 +259,7 @@ package tb_regs_model_pkg;
       apply_req = 1'b0;
       done_before = 1'b0;
       aborted_before = 1'b0;
+      sig_valid_before = 1'b0;
       active_known = 1'b0;
     endfunction
 
@@ -303,11 +305,13 @@ package tb_regs_model_pkg;
       return !in_reset() && x.psel && x.penable;
     endfunction
 
+    // INTERVAL is set in the cycle after o_sig_valid (t + 4), when SIG shows the new value
     function bit [3:0] irq_events_now(const ref cycle_in_t x);
       bit [3:0] e;
       e = '0;
       e[IRQ_BIT_DONE] = x.done && !done_before;
       e[IRQ_BIT_ABORTED] = x.aborted && !aborted_before;
+      e[IRQ_BIT_INTERVAL] = sig_valid_before;
       return e;
     endfunction
 
@@ -607,7 +611,6 @@ package tb_regs_model_pkg;
       // Interrupt status and error code
       irq_status = irq_status & ~clear;
       irq_status |= events_now;
-      if (x.sig_valid) irq_status[IRQ_BIT_INTERVAL] = 1'b1;
       if (x.err_valid || locked_error) irq_status[IRQ_BIT_ERROR] = 1'b1;
       if (x.err_valid) error = x.err_code;
       else if (locked_error) error = CODE_CFG_LOCKED;
@@ -621,6 +624,7 @@ package tb_regs_model_pkg;
 
       done_before = x.done;
       aborted_before = x.aborted;
+      sig_valid_before = x.sig_valid;
     endfunction
 
   endclass
