@@ -256,10 +256,25 @@ module tb_regs;
   int cov_tdr_access = 0;
   int cov_tdr_meet = 0;
 
+  // Stimulus placed from the cycle of the next TDR request. An APB access phase in r + 2 moves
+  // the serve cycle to r + 3 on either synchronizer outcome, and r is the cycle after the take.
+  localparam int unsigned TDR_SERVE_PINNED = 4;
+  bit take_pinned = 1'b0;
+  int take_sig_offset = -1;
+  xfer_t take_apb[$];
+  longint unsigned sig_pulse_cycle = '1;
+
   // Pulse log of build 0: cycles of each request pulse
   longint unsigned start_cycles[$];
   longint unsigned abort_cycles[$];
   longint unsigned apply_cycles[$];
+
+  // Request pulses of every build by cycle, as {apply, abort, start}
+  bit [2:0] request_log[NUM_BUILDS][longint unsigned];
+
+  // Random phase: W1C of INTERVAL in the cycle in which it first reads 1
+  int cov_interval_meet = 0;
+  bit sig_valid_seen = 1'b0;
 
   function automatic bit [63:0] rand64();
     rng_state ^= rng_state << 13;
@@ -438,6 +453,7 @@ module tb_regs;
         standin.aborted = 1'b1;
       end
     end
+    if (cycle == sig_pulse_cycle) next.sig_valid = 1'b1;
     if (seq_in_reset_r) next = '{default: '0};
     port_in <= next;
   endtask
@@ -568,6 +584,14 @@ module tb_regs;
     if (start_req[0]) start_cycles.push_back(cycle);
     if (abort_req[0]) abort_cycles.push_back(cycle);
     if (apply_req[0]) apply_cycles.push_back(cycle);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      if (start_req[b] !== 1'b0 || abort_req[b] !== 1'b0 || apply_req[b] !== 1'b0)
+        request_log[b][cycle] = {apply_req[b], abort_req[b], start_req[b]};
+    end
+
+    if (access_completes && x.pwrite && x.paddr == A_IRQ_STATUS && x.pwdata[3] && sig_valid_seen)
+      cov_interval_meet++;
+    sig_valid_seen = x.sig_valid;
 
     for (int b = 0; b < NUM_BUILDS; b++) models[b].step(x);
     if (!x.rst_top_n) last_release_edge = cycle + 2;
@@ -887,6 +911,91 @@ module tb_regs;
     write_all(A_IRQ_ENABLE, 32'h0);
     wait_cycles(2);
     if (irq[0] !== 1'b0) fail("o_irq high with nothing pending");
+  endtask
+
+  localparam string PLACE[3] = '{"before", "of", "after"};
+
+  // One transfer for the queue, without waiting for it
+  function automatic xfer_t make_xfer(bit write, bit [11:0] addr, bit [31:0] data,
+                                      longint unsigned not_before = 0);
+    xfer_t x;
+    x.id = next_id++;
+    x.write = write;
+    x.addr = addr;
+    x.data = data;
+    x.gap = 0;
+    x.not_before = not_before;
+    x.hooks = '0;
+    results[x.id].done = 1'b0;
+    return x;
+  endfunction
+
+  task automatic wait_result(int id);
+    while (!results[id].done) @(posedge clk);
+    #2;
+  endtask
+
+  function automatic void expect_read(int id, bit [31:0] value, string what);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      if (results[id].err[b] !== 1'b0 || results[id].rdata[b] !== value)
+        fail($sformatf(
+             "build %0d %s: 0x%08h err %b, expected 0x%08h",
+             b,
+             what,
+             results[id].rdata[b],
+             results[id].err[b],
+             value
+             ));
+    end
+  endfunction
+
+  function automatic void expect_irq(bit value, string what);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      if (irq[b] !== value)
+        fail($sformatf("build %0d %s: o_irq %b, expected %b", b, what, irq[b], value));
+    end
+  endfunction
+
+  // W1C of INTERVAL in the cycle before, the cycle of and the cycle after the cycle f in which
+  // the bit first reads 1 (f is the cycle after o_sig_valid). Only the earlier two keep it.
+  task automatic test_interval_clear();
+    xfer_t clear;
+    xfer_t check;
+    longint unsigned setup;
+    bit keeps;
+    string what;
+    $display("test: INTERVAL clear around its first cycle");
+    write_all(A_IRQ_STATUS, 32'hf);
+    write_all(A_IRQ_ENABLE, 32'h8);
+    for (int offset = -1; offset <= 1; offset++) begin
+      what  = $sformatf("APB W1C of INTERVAL in the cycle %s f", PLACE[offset+1]);
+      keeps = offset <= 0;
+      wait_apb_idle();
+      read_expect(A_IRQ_STATUS, 32'h0);
+
+      // Access phase in a = setup + 1 = f + offset
+      setup = cycle + 4;
+      standin.sig_value = 64'h0ff5_e700_0000_0000 | 64'(offset + 2);
+      standin.sig_index = 5'(12 + offset);
+      sig_pulse_cycle = setup - longint'(offset);
+      clear = make_xfer(1'b1, A_IRQ_STATUS, 32'h8, setup);
+      check = make_xfer(1'b0, A_IRQ_STATUS, 32'h0);
+      apb_queue.push_back(clear);
+      apb_queue.push_back(check);
+      wait_result(check.id);
+      if (results[clear.id].access_cycle != setup + 1)
+        fail(
+            $sformatf(
+            "%s: access in cycle %0d, expected %0d", what, results[clear.id].access_cycle, setup + 1
+            ));
+      expect_read(check.id, keeps ? 32'h8 : 32'h0, {what, ", IRQ_STATUS in a + 2"});
+      wait_cycles(2);
+      expect_irq(keeps, what);
+      read_expect(A_RESULT, 32'(12 + offset) << 16);
+      write_all(A_IRQ_STATUS, 32'h8);
+    end
+    sig_pulse_cycle = '1;
+    write_all(A_IRQ_ENABLE, 32'h0);
   endtask
 
   // Staged writes refused while CHECKING or APPLY_PENDING
@@ -1334,10 +1443,17 @@ module tb_regs;
     tck = 1'b1;
     if (update && take_armed) begin
       for (int b = 0; b < NUM_BUILDS; b++) begin
-        models[b].tdr_begin(take_write, take_addr, take_data, TDR_WINDOW);
+        models[b].tdr_begin(take_write, take_addr, take_data,
+                            take_pinned ? TDR_SERVE_PINNED : TDR_WINDOW, take_pinned);
       end
       take_cycle = cycle;
       take_armed = 1'b0;
+      if (take_sig_offset >= 0) sig_pulse_cycle = cycle + longint'(take_sig_offset);
+      foreach (take_apb[k]) begin
+        if (k == 0) take_apb[k].not_before = cycle + 2;
+        apb_queue.push_back(take_apb[k]);
+      end
+      take_apb.delete();
     end
     #(TCK_HALF);
     tck = 1'b0;
@@ -1711,8 +1827,118 @@ module tb_regs;
     if (!seen_apb_last || !seen_tdr_last) fail("the write sweep did not see both orders");
   endtask
 
+  // TDR W1C of INTERVAL with its serve cycle s pinned to take + 4 by an APB read of IRQ_STATUS
+  // in s - 1. The signature is placed so that s = f + offset.
+  task automatic test_tdr_interval_clear();
+    xfer_t check;
+    bit keeps;
+    string what;
+    $display("test: TDR clear of INTERVAL around its first cycle");
+    write_all(A_IRQ_STATUS, 32'hf);
+    write_all(A_IRQ_ENABLE, 32'h8);
+    for (int offset = -1; offset <= 1; offset++) begin
+      what  = $sformatf("TDR W1C of INTERVAL in the cycle %s f", PLACE[offset+1]);
+      keeps = offset <= 0;
+      wait_apb_idle();
+      read_expect(A_IRQ_STATUS, 32'h0);
+      standin.sig_value = 64'h7d12_0000_0000_0000 | 64'(offset + 2);
+      standin.sig_index = 5'(22 + offset);
+      check = make_xfer(1'b0, A_IRQ_STATUS, 32'h0);
+      take_apb.push_back(check);
+      take_pinned = 1'b1;
+      take_sig_offset = int'(TDR_SERVE_PINNED) - 1 - offset;
+      tdr_write(A_IRQ_STATUS, 32'h8, what);
+      take_pinned = 1'b0;
+      take_sig_offset = -1;
+      sig_pulse_cycle = '1;
+      wait_result(check.id);
+      if (results[check.id].access_cycle != take_cycle + 64'(TDR_SERVE_PINNED) - 1)
+        fail($sformatf(
+             "%s: APB read in cycle %0d, request taken in %0d",
+             what,
+             results[check.id].access_cycle,
+             take_cycle
+             ));
+
+      // The read in s - 1 sees the bit only if s - 1 is f
+      expect_read(check.id, offset == 1 ? 32'h8 : 32'h0, {what, ", IRQ_STATUS in s - 1"});
+      expect_irq(keeps, what);
+      read_expect(A_IRQ_STATUS, keeps ? 32'h8 : 32'h0);
+      write_all(A_IRQ_STATUS, 32'h8);
+    end
+    write_all(A_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // CTRL writes served in consecutive cycles, one on each port. Each write gives its own pulses
+  // in the cycle after it is served.
+  function automatic bit [2:0] requests_of(bit [31:0] data);
+    if (data[1]) return 3'b010;
+    return {data[2], 1'b0, data[0]};
+  endfunction
+
+  task automatic tdr_ctrl_pair(bit apb_first, bit [31:0] apb_data, bit [31:0] tdr_data);
+    xfer_t write;
+    longint unsigned apb_cycle;
+    longint unsigned tdr_cycle;
+    bit [2:0] expected[longint unsigned];
+    string what;
+    what = $sformatf(
+        "CTRL 0x%0h on APB %s CTRL 0x%0h on the TDR",
+        apb_data,
+        apb_first ? "before" : "after",
+        tdr_data
+    );
+    wait_apb_idle();
+    if (!apb_first) take_apb.push_back(make_xfer(1'b0, A_ID, 32'h0));
+    write = make_xfer(1'b1, A_CTRL, apb_data);
+    take_apb.push_back(write);
+    for (int b = 0; b < NUM_BUILDS; b++) request_log[b].delete();
+    take_pinned = 1'b1;
+    tdr_write(A_CTRL, tdr_data, what);
+    take_pinned = 1'b0;
+    wait_result(write.id);
+    wait_cycles(2);
+
+    tdr_cycle = take_cycle + 64'(TDR_SERVE_PINNED);
+    apb_cycle = apb_first ? tdr_cycle - 1 : tdr_cycle + 1;
+    if (results[write.id].access_cycle != apb_cycle)
+      fail($sformatf(
+           "%s: APB write in cycle %0d, expected %0d",
+           what,
+           results[write.id].access_cycle,
+           apb_cycle
+           ));
+    expected[apb_cycle+1] = requests_of(apb_data);
+    expected[tdr_cycle+1] = requests_of(tdr_data);
+    for (int b = 0; b < NUM_BUILDS; b++) begin
+      foreach (request_log[b][c]) begin
+        if (!expected.exists(c) || request_log[b][c] !== expected[c])
+          fail($sformatf(
+               "build %0d %s: {apply, abort, start} %b in cycle %0d", b, what, request_log[b][c], c
+               ));
+      end
+      foreach (expected[c]) begin
+        if (!request_log[b].exists(c))
+          fail($sformatf("build %0d %s: no pulse in cycle %0d, expected %b", b, what, c, expected[c]
+               ));
+      end
+    end
+  endtask
+
+  task automatic test_tdr_ctrl_pairs();
+    $display("test: CTRL writes served in consecutive cycles on the two ports");
+    tdr_ctrl_pair(1'b1, 32'h1, 32'h4);
+    tdr_ctrl_pair(1'b0, 32'h1, 32'h4);
+    tdr_ctrl_pair(1'b1, 32'h1, 32'h1);
+    tdr_ctrl_pair(1'b0, 32'h2, 32'h5);
+    tdr_ctrl_pair(1'b1, 32'h7, 32'h2);
+  endtask
+
   // Hand the TCK side back to reset for the random phase
   task automatic tdr_release();
+    // TDO is the last word's bit 0 until TRST, so reset the TCK side before the noise starts
+    trst_n = 1'b0;
+    tck_idle(2);
     tap_owned = 1'b0;
     wait_cycles(2);
     $display("TDR: %0d accesses, %0d in APB bursts", cov_tdr_access, cov_tdr_meet);
@@ -1734,9 +1960,12 @@ module tb_regs;
              cov_access, cov_slverr, cov_locked, cov_ckpt_refused);
     $display("random: %0d torn-word checks, %0d first accesses after reset, %0d resets in transfer",
              cov_hi_after_change, cov_first_access_after_reset, cov_reset_in_transfer);
+    $display("random: %0d INTERVAL clears in the cycle in which the bit first reads 1",
+             cov_interval_meet);
     if (cov_access < 10000 || cov_slverr < 500 || cov_locked < 100 || cov_ckpt_refused < 100 ||
         cov_hi_after_change < 100 || cov_first_access_after_reset < 3 ||
-        cov_reset_in_transfer < 10 || cov_irq_high < 100 || cov_ckpt_read < 500)
+        cov_reset_in_transfer < 10 || cov_irq_high < 100 || cov_ckpt_read < 500 ||
+        cov_interval_meet < 10)
       fail("random phase did not reach its coverage goals");
   endtask
 
@@ -1766,6 +1995,7 @@ module tb_regs;
     test_access_types();
     test_ctrl();
     test_irq();
+    test_interval_clear();
     test_cfg_locked();
     test_checkpoint();
     test_coherent();
@@ -1774,6 +2004,8 @@ module tb_regs;
     test_tdr_access();
     test_tdr_coherent();
     test_tdr_meet();
+    test_tdr_interval_clear();
+    test_tdr_ctrl_pairs();
     tdr_release();
     test_random();
 

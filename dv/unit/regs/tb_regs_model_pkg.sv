@@ -179,11 +179,14 @@ package tb_regs_model_pkg;
 
     // TDR port. An access lands somewhere in the window after its request is taken, so the
     // model commits it at the end of the window and treats what it may change as unknown until
-    // then. The tests keep everything the access reads still during the window.
+    // then. The tests keep everything the access reads still during the window. A test that
+    // pins the serve cycle instead passes it as the window and marks the access exact, and the
+    // model then checks every cycle.
     bit [31:0] tdr_hold_sig;
     bit [31:0] tdr_hold_misr;
     bit [31:0] tdr_hold_cycles;
     bit tdr_open;
+    bit tdr_exact;
     int unsigned tdr_left;
     bit tdr_write;
     bit [11:0] tdr_addr;
@@ -218,6 +221,7 @@ package tb_regs_model_pkg;
       end
       ckpt_a_valid = 1'b0;
       tdr_open = 1'b0;
+      tdr_exact = 1'b0;
       tdr_answered = 1'b0;
       quiet_left = 0;
       reset_state();
@@ -393,7 +397,7 @@ package tb_regs_model_pkg;
     // Words whose APB read the open TDR write can change
     function bit tdr_may_change(bit [11:0] addr);
       reg_kind_e kind;
-      if (!tdr_open || !tdr_write) return 1'b0;
+      if (!tdr_open || !tdr_write || tdr_exact) return 1'b0;
       kind = kind_of(tdr_addr);
       if (addr == tdr_addr) return 1'b1;
       if (addr == A_ERROR || addr == A_IRQ_STATUS)
@@ -402,8 +406,10 @@ package tb_regs_model_pkg;
     endfunction
 
     // Request taken at the TCK edge that leaves Update-DR
-    function void tdr_begin(bit write, bit [11:0] addr, bit [31:0] wdata, int unsigned window);
+    function void tdr_begin(bit write, bit [11:0] addr, bit [31:0] wdata, int unsigned window,
+                            bit exact = 1'b0);
       tdr_open = 1'b1;
+      tdr_exact = exact;
       tdr_left = window;
       tdr_write = write;
       tdr_addr = addr;
@@ -426,7 +432,7 @@ package tb_regs_model_pkg;
       e.apply_req = apply_req;
       e.test_mode = test_mode;
       e.irq = irq;
-      e.outputs_known = !(tdr_open && tdr_write) && quiet_left == 0;
+      e.outputs_known = !(tdr_open && tdr_write && !tdr_exact) && quiet_left == 0;
       e.staged_run = run_of();
       e.staged_pat = pat_of();
       e.active_known = active_known;
@@ -472,7 +478,8 @@ package tb_regs_model_pkg;
         ckpt_a_known = ckpt_low_known[x.ckpt_rd_addr] && ckpt_high_known[x.ckpt_rd_addr];
         ckpt_a = {ckpt_high[x.ckpt_rd_addr], ckpt_low[x.ckpt_rd_addr]};
       end
-      if (tdr_open && tdr_write && access && x.pwrite && x.paddr == tdr_addr) tdr_overlap = 1'b1;
+      if (tdr_open && tdr_write && !tdr_exact && access && x.pwrite && x.paddr == tdr_addr)
+        tdr_overlap = 1'b1;
       if (quiet_left > 0) quiet_left--;
 
       if (access && x.pwrite && !err && kind == KIND_CHECKPOINT) begin
@@ -566,7 +573,7 @@ package tb_regs_model_pkg;
         tdr_err = tdr_err_now;
         tdr_known = tdr_write || tdr_known_now;
         tdr_rdata = tdr_write ? 32'h0 : tdr_data_now;
-        quiet_left = 3;
+        quiet_left = tdr_exact ? 0 : 3;
         if (tdr_overlap && tdr_kind != KIND_CHECKPOINT)
           $error("APB and TDR writes to 0x%03h meet outside the checkpoint table", tdr_addr);
         if (tdr_write && tdr_err_now && tdr_kind == KIND_STAGED) locked_error = 1'b1;
