@@ -493,6 +493,7 @@ module tb_seq;
   logic [MISR_WIDTH-1:0] ckpt_rd_data;
   logic busy;
   logic checking;
+  logic start_checking;
   logic apply_pending;
   logic done;
   logic pass;
@@ -546,7 +547,7 @@ module tb_seq;
       .i_ckpt_rd_data    (ckpt_rd_data),
       .o_busy            (busy),
       .o_checking        (checking),
-      .o_start_checking  (),
+      .o_start_checking  (start_checking),
       .o_apply_pending   (apply_pending),
       .o_done            (done),
       .o_pass            (pass),
@@ -583,6 +584,7 @@ module tb_seq;
 
   // Sequencer with the default feature set, for the refusals only
   logic dflt_start = 1'b0;
+  logic dflt_start_checking;
   logic dflt_err_valid;
   err_code_e dflt_err_code;
   logic dflt_copy_run;
@@ -625,7 +627,7 @@ module tb_seq;
       .i_ckpt_rd_data    ('0),
       .o_busy            (),
       .o_checking        (),
-      .o_start_checking  (),
+      .o_start_checking  (dflt_start_checking),
       .o_apply_pending   (),
       .o_done            (),
       .o_pass            (),
@@ -704,6 +706,8 @@ module tb_seq;
   cmd_rec_t log_cmds[$];
   err_rec_t log_errs[$];
   int log_checking[$];
+  int log_start_checking[$];
+  int log_dflt_start_checking[$];
   int log_copy_run[$];
   int log_copy_pat[$];
   int log_pending[$];
@@ -730,6 +734,8 @@ module tb_seq;
     log_cmds.delete();
     log_errs.delete();
     log_checking.delete();
+    log_start_checking.delete();
+    log_dflt_start_checking.delete();
     log_copy_run.delete();
     log_copy_pat.delete();
     log_pending.delete();
@@ -756,6 +762,8 @@ module tb_seq;
       if (cmd_valid && first_valid < 0) first_valid = cycle;
       if (err_valid) log_errs.push_back('{cycle, err_code});
       if (checking) log_checking.push_back(cycle);
+      if (start_checking) log_start_checking.push_back(cycle);
+      if (dflt_start_checking) log_dflt_start_checking.push_back(cycle);
       if (copy_run) log_copy_run.push_back(cycle);
       if (copy_pat) log_copy_pat.push_back(cycle);
       if (apply_pending) log_pending.push_back(cycle);
@@ -909,6 +917,25 @@ module tb_seq;
     );
   endfunction
 
+  // An admitted START (TM_READY and the request both set in its access cycle) gives
+  // o_start_checking in exactly run cycles 0 to 2, whatever the check decides. Nothing else does.
+  task automatic check_start_checking(string name, int log[$], int r0, bit admitted);
+    int want [$];
+    bit same;
+    if (admitted) want = '{r0, r0 + 1, r0 + 2};
+    same = log.size() == want.size();
+    foreach (want[i]) if (same && log[i] != want[i]) same = 1'b0;
+    if (!same) begin
+      error($sformatf(
+            "%s: o_start_checking in %0d cycles from run cycle %0d, want %0s",
+            name,
+            log.size(),
+            log.size() > 0 ? log[0] - r0 : -1,
+            admitted ? "run cycles 0 to 2" : "none"
+            ));
+    end
+  endtask
+
   task automatic do_run(run_t t);
     int r0;
     int a_apply;
@@ -928,6 +955,7 @@ module tb_seq;
     int want_tf;
     int bad_count;
     int first_bad;
+    int want_abort;
 
     // Configuration and checkpoint table
     $display("%0d run %s: mode %0d D %0d L %0d N %0d IL %0d", cycle, t.name, t.pat.mode,
@@ -993,7 +1021,11 @@ module tb_seq;
         end
       end
       begin
-        if (t.abort) begin
+        if (t.abort && t.abort_at < 0) begin
+          // Request low from run cycle 0, as if cleared together with the START access
+          a_abort = cycle;
+          test_mode <= 1'b0;
+        end else if (t.abort) begin
           while (cycle < r0 + t.abort_at - 1) @(posedge clk);
           a_abort = cycle + 1;
           @(posedge clk);
@@ -1019,13 +1051,15 @@ module tb_seq;
       error($sformatf("%s: CHECKING not exactly in run cycles 0 to 2", t.name));
     end
     if (log_copy_run.size() != 1 || log_copy_run[0] != r0 + 2) error("copy_run not in run cycle 2");
+    check_start_checking(t.name, log_start_checking, r0, 1'b1);
     if (busy_rise != r0 + 3)
       error($sformatf("%s: BUSY rose in run cycle %0d", t.name, busy_rise - r0));
     if (log_run_start.size() != 1 || log_run_start[0] != r0 + 3)
       error("run_start not in run cycle 3");
     if (log_seed_load.size() != 1 || log_seed_load[0] != r0 + 3)
       error("seed_load not in run cycle 3");
-    if (first_valid != r0 + 4)
+    // An abort that acts in run cycle 4 may come before the first command
+    if (first_valid != r0 + 4 && !(first_valid < 0 && log_abort.size() > 0 && log_abort[0] <= r0 + 4))
       error($sformatf("%s: first command offered in run cycle %0d", t.name, first_valid - r0));
     if (t.run.topup_en) begin
       // An abort stops the prologue from the cycle after run_abort
@@ -1158,11 +1192,18 @@ module tb_seq;
       end
     end
 
+    // A test mode clear during the START check acts as if written in run cycle 2
+    want_abort = a_abort + 2;
+    if (t.abort && t.tm_clear && a_abort < r0 + 2) begin
+      want_abort = r0 + 4;
+      if (log_abort.size() == 0) error($sformatf("%s: no run_abort", t.name));
+    end
+
     if (t.abort && log_abort.size() > 0) begin
       // Abort outcome
       runs_aborted++;
-      if (log_abort.size() != 1 || log_abort[0] != a_abort + 2) begin
-        error($sformatf("%s: run_abort in cycle %0d, want %0d", t.name, log_abort[0], a_abort + 2));
+      if (log_abort.size() != 1 || log_abort[0] != want_abort) begin
+        error($sformatf("%s: run_abort in cycle %0d, want %0d", t.name, log_abort[0], want_abort));
       end
       foreach (log_cmds[i]) begin
         if (log_cmds[i].cyc >= log_abort[0])
@@ -1274,18 +1315,29 @@ module tb_seq;
     return t;
   endfunction
 
+  // Request levels around a START: TM_READY and the request held (TM_HELD), the request cleared
+  // in the access cycle with TM_READY still set and falling in run cycle 0 (TM_CLEARED), or the
+  // request low in the access cycle only (TM_DIP)
+  localparam int TM_HELD = 0;
+  localparam int TM_CLEARED = 1;
+  localparam int TM_DIP = 2;
+
   task automatic start_refused(string name, pat_cfg_t p, run_cfg_t r, bit tm, err_code_e want,
-                               bit default_dut);
+                               bit default_dut, int tm_case = TM_HELD);
     int r0;
     @(posedge clk);
     staged_run <= r;
     staged_pat <= p;
     tm_ready   <= tm;
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (tm_case != TM_HELD) test_mode <= 1'b0;
+    @(posedge clk);
     clear_log();
     r0 = cycle + 1;
     if (default_dut) dflt_start <= 1'b1;
     else start_req <= 1'b1;
+    if (tm_case == TM_CLEARED) tm_ready <= 1'b0;
+    if (tm_case == TM_DIP) test_mode <= 1'b1;
     @(posedge clk);
     dflt_start <= 1'b0;
     start_req  <= 1'b0;
@@ -1302,7 +1354,11 @@ module tb_seq;
         end
       end
     join
-    tm_ready <= 1'b1;
+    tm_ready  <= 1'b1;
+    test_mode <= 1'b1;
+    if (default_dut)
+      check_start_checking(name, log_dflt_start_checking, r0, tm && tm_case == TM_HELD);
+    else check_start_checking(name, log_start_checking, r0, tm && tm_case == TM_HELD);
     if (!default_dut) begin
       if (log_errs.size() != 1 || log_errs[0].code != want || log_errs[0].cyc > r0 + 4) begin
         error($sformatf("%s: error not reported as %02x by run cycle 4", name, want));
@@ -1325,7 +1381,8 @@ module tb_seq;
     rst_n <= 1'b0;
     @(posedge clk);
     @(negedge clk);
-    if (busy || checking || apply_pending || done || pass || fail || aborted || err_valid
+    if (busy || checking || start_checking || apply_pending || done || pass || fail || aborted
+        || err_valid
         || cmd_valid || run_start || run_abort || copy_run || copy_pat || seed_load || gen_fill
         || prologue_beat || ckpt_rd_en || run_cycles != 0 || pattern_index != 0
         || fail_count != 0 || first_fail_valid) begin
@@ -1428,6 +1485,9 @@ module tb_seq;
     t.restart_at = 1;
     t.name = "START while checking";
     do_run(t);
+    t.restart_at = 2;
+    t.name = "START in the first busy cycle";
+    do_run(t);
     t.restart_at = 6;
     t.name = "START while busy";
     do_run(t);
@@ -1443,6 +1503,12 @@ module tb_seq;
     t.name = "ABORT in the first busy cycle";
     do_run(t);
     t.tm_clear = 1'b1;
+    for (int k = -1; k < 3; k++) begin
+      t.abort_at = k;
+      t.name = k < 0 ? "test mode cleared with the START access" :
+          $sformatf("test mode cleared in run cycle %0d", k);
+      do_run(t);
+    end
     t.abort_at = 30;
     t.name = "test mode cleared in a load";
     do_run(t);
@@ -1468,6 +1534,9 @@ module tb_seq;
     p = default_pat();
     r = default_run();
     start_refused("START without TM_READY", p, r, 1'b0, ERR_START_NO_TM, 1'b0);
+    start_refused("START after the request cleared", p, r, 1'b1, ERR_START_NO_TM, 1'b0, TM_CLEARED);
+    start_refused("START with the request low in its access cycle", p, r, 1'b1, ERR_START_NO_TM,
+                  1'b0, TM_DIP);
     p.divider = '0;
     start_refused("START divider 0", p, r, 1'b1, ERR_DIVIDER, 1'b0);
     p = default_pat();
