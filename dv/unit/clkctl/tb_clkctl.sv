@@ -20,6 +20,7 @@ module tb_clkctl
   logic test_mode;
   run_cfg_t active_run;
   pat_cfg_t active_pat;
+  logic start_checking;
   logic run_start;
   logic run_abort;
   logic cmd_valid;
@@ -45,29 +46,29 @@ module tb_clkctl
       .SE_PIPE_STAGES(SE_PIPE_STAGES),
       .HU_PIPE_STAGES(HU_PIPE_STAGES)
   ) dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_test_mode   (test_mode),
-      .i_active_run  (active_run),
-      .i_active_pat  (active_pat),
-      .i_start_checking(running && rc < 3),
-      .i_run_start   (run_start),
-      .i_run_abort   (run_abort),
-      .o_abort_done  (abort_done),
-      .i_cmd_valid   (cmd_valid),
-      .i_cmd         (cmd),
-      .o_cmd_ready   (cmd_ready),
-      .o_tm_active   (tm_active),
-      .o_tm_ready    (tm_ready),
-      .o_strobe      (strobe),
-      .o_strobe_last (strobe_last),
-      .o_strobe_index(strobe_index),
-      .o_strobe_tag  (strobe_tag),
-      .o_cap_start   (cap_start),
-      .o_window_last (window_last),
-      .o_clk_gate_en (clk_gate_en),
-      .o_scan_en     (scan_en),
-      .o_hold_update (hold_update)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_test_mode     (test_mode),
+      .i_active_run    (active_run),
+      .i_active_pat    (active_pat),
+      .i_start_checking(start_checking),
+      .i_run_start     (run_start),
+      .i_run_abort     (run_abort),
+      .o_abort_done    (abort_done),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
+      .o_cmd_ready     (cmd_ready),
+      .o_tm_active     (tm_active),
+      .o_tm_ready      (tm_ready),
+      .o_strobe        (strobe),
+      .o_strobe_last   (strobe_last),
+      .o_strobe_index  (strobe_index),
+      .o_strobe_tag    (strobe_tag),
+      .o_cap_start     (cap_start),
+      .o_window_last   (window_last),
+      .o_clk_gate_en   (clk_gate_en),
+      .o_scan_en       (scan_en),
+      .o_hold_update   (hold_update)
   );
 
   // Distribution pipelines of the partition
@@ -530,7 +531,10 @@ module tb_clkctl
   bit   wait_cap;
   int   pattern_active;
   bit   tm_request;
+  bit   check_only;
 
+  // The START check covers run cycles 0 to 2. A refused START has the check and no run.
+  assign start_checking = (running || check_only) && rc < 3;
   assign run_start = running && rc == 3;
   assign run_abort = running && rc == abort_cycle;
   assign before_abort = abort_cycle < 0 || rc < abort_cycle;
@@ -540,8 +544,8 @@ module tb_clkctl
   assign test_mode = tm_request;
 
   always @(posedge clk) begin
+    if (running || check_only) rc <= rc + 1;
     if (running) begin
-      rc <= rc + 1;
       if (cmd_valid && cmd_ready) begin
         cmd_next <= cmd_next + 1;
         if (cmd.kind == CMD_CAPTURE) wait_cap <= !cap_start;
@@ -716,6 +720,103 @@ module tb_clkctl
     end
   endtask
 
+  // Levels of an idle exit whose request changed in cycle a, seen in cycle c
+  task automatic check_exit_levels(string what, int c, int a, int q_s);
+    if (tm_ready != (c < a + 2)) report({what, " tm_ready"}, c, tm_ready, c < a + 2);
+    if (scan_en != ((c < a + 2) ? '1 : '0)) begin
+      report({what, " scan_en"}, c, scan_en, (c < a + 2) ? 'hf : 0);
+    end
+    if (clk_gate_en != ((c >= a + 2 + q_s) ? '1 : '0)) begin
+      report({what, " gate"}, c, clk_gate_en, (c >= a + 2 + q_s) ? 'hf : 0);
+    end
+    if (tm_active != (c < a + 2 + q_s)) report({what, " tm_active"}, c, tm_active, c < a + 2 + q_s);
+    if (hold_update != '1) report({what, " hold_update"}, c, hold_update, 'hf);
+    if (strobe || cap_start || window_last || abort_done) begin
+      report({what, " event"}, c, {strobe, cap_start, window_last, abort_done}, 0);
+    end
+  endtask
+
+  // Request cleared during the check of a START that the check refuses: test mode is kept until
+  // the check ends, then the idle exit runs as if the clear had been written in run cycle 2. The
+  // clear is written in run cycle k, so k = -1 gives a request low from run cycle 0.
+  task automatic refused_start_clear(int k, int settle);
+    int q_s;
+    check_switch(1'b1, settle);
+    q_s = LEAD + settle;
+    mismatches_this_run = 0;
+    @(negedge clk);
+    rc = 0;
+    check_only = 1'b1;
+    if (k < 0) tm_request = 1'b0;
+    while (rc < 2 + 2 + q_s + 4) begin
+      @(posedge clk);
+      // Run cycle rc has just ended
+      if (rc == k) tm_request <= 1'b0;
+      check_exit_levels("refused check exit", rc, 2, q_s);
+    end
+    check_only = 1'b0;
+    if (mismatches_this_run != 0) begin
+      $display("  in the refused START check with the request cleared in run cycle %0d, settle %0d",
+               k, settle);
+    end
+  endtask
+
+  // Request cleared during the check of a START that the check accepts: the run starts in TM_RUN
+  // and the sequencer aborts it as if the clear had been written in run cycle 2, so from run
+  // cycle 4. When the abort is done (BUSY clears in y), the exit follows as if the request had
+  // been written in y - 2.
+  task automatic started_run_clear(int k);
+    int y;
+    int q_s;
+    int c;
+    check_switch(1'b1, 0);
+    chain_len = LEAD + 3;
+    num_patterns = 2;
+    topup = $urandom_range(0, 1);
+    pats[0] = random_pattern(MODE_LOC, 1'b1);
+    pats[1] = pats[0];
+    pats[2] = pats[0];
+    build_commands();
+    predict();
+    apply_abort(4);
+    check_prediction();
+    abort_cycle = 4;
+    active_run = '0;
+    active_run.chain_len = CHAIN_LEN_W'(chain_len);
+    active_run.topup_en = topup;
+    active_pat = to_cfg(pats[0]);
+    pattern_active = 0;
+    cmd_next = 0;
+    wait_cap = 1'b0;
+    mismatches_this_run = 0;
+    y = exp_done_cycle + 1;
+    q_s = LEAD + settle_of(0);
+    @(negedge clk);
+    rc = 0;
+    running = 1'b1;
+    if (k < 0) tm_request = 1'b0;
+    while (rc < y) begin
+      @(posedge clk);
+      if (rc == k) tm_request <= 1'b0;
+      if (rc <= 3 && (!tm_ready || !tm_active)) report("check tm_ready", rc, tm_ready, 1);
+    end
+    running = 1'b0;
+
+    // Run cycle y has just ended
+    c = y;
+    check_exit_levels("exit after the abort", c, y - 2, q_s);
+    while (c < y + q_s + 4) begin
+      @(posedge clk);
+      c++;
+      check_exit_levels("exit after the abort", c, y - 2, q_s);
+    end
+    if (mismatches_this_run != 0) begin
+      $display("  in the run with the request cleared in run cycle %0d: D %0d SE %0d HU %0d", k,
+               pats[0].divider, pats[0].se_settle, pats[0].hu_settle);
+    end
+    runs_by_mode[int'(MODE_LOC)]++;
+  endtask
+
   // Reset in the middle of a run
   task automatic reset_in_run(launch_mode_e mode, int at);
     chain_len = LEAD + 4;
@@ -762,6 +863,7 @@ module tb_clkctl
     rc = 0;
     abort_cycle = -1;
     tm_request = 1'b0;
+    check_only = 1'b0;
     active_run = '0;
     active_pat = '0;
     mismatches_this_run = 0;
@@ -880,6 +982,16 @@ module tb_clkctl
       check_switch(1'b1, 0);
     end
     $display("exit while busy: %0d errors", errors);
+
+    // Test mode cleared during the START check, with and without the run start after it
+    check_switch(1'b0, 0);
+    for (int k = -1; k < 3; k++) started_run_clear(k);
+    for (int k = -1; k < 3; k++) begin
+      refused_start_clear(k, 0);
+      refused_start_clear(k, 5);
+    end
+    check_switch(1'b1, 0);
+    $display("test mode cleared in the START check: %0d errors", errors);
 
     // Reset in the middle of runs
     for (int i = 0; i < 12; i++) begin
