@@ -734,8 +734,8 @@ Intervals
   interval is short (*N* is not a multiple of *IL*), it is closed by the final unload. For a close
   whose last strobe is in cycle *t*, ``o_sig_valid`` is high in cycle *t* + 3 with
   ``o_sig_index`` = *k* and ``o_sig_value`` = the signature, SIG reads it from cycle *t* + 4, and
-  the MISR restarts from 0 for the next compacted strobe. IRQ_STATUS.INTERVAL is set in cycle
-  *t* + 4.
+  the MISR restarts from 0 for the next compacted strobe. IRQ_STATUS.INTERVAL reads 1 from cycle
+  *t* + 4, so a clearing write in *t* + 4 meets the event.
 
 Compare
   With compare on, each interval signature is compared with checkpoint entry *k*. A mismatch
