@@ -27,6 +27,7 @@ class pl_tb_model;
   longint busy_start_cycles[$];
   longint staged_write_cycles[$];
   longint error_clear_cycles[$];
+  pl_tb_irq_clear_t irq_clears[$];
   pl_tb_chan_source chan;
 
   // Register values of the last run, shown until this run replaces them
@@ -34,6 +35,9 @@ class pl_tb_model;
   bit [31:0] prev_pattern = '0;
   bit [63:0] prev_sig = '0;
   pl_tb_model_errors errors;
+
+  // IRQ_STATUS.DONE, ABORTED and INTERVAL before the START; ERROR is kept by errors
+  bit [IRQ_W-1:0] irq_before = '0;
 
   // Partition side
   demo_mode_e demo_mode = DEMO_ORACLE;
@@ -146,6 +150,12 @@ class pl_tb_model;
   // A write of 1 to IRQ_STATUS.ERROR
   function void add_error_clear(longint cycle);
     error_clear_cycles.push_back(cycle);
+  endfunction
+
+  // A write of IRQ_STATUS with these bits set
+  function void add_irq_clear(longint cycle, bit [IRQ_W-1:0] bits);
+    irq_clears.push_back('{cycle, bits});
+    if (bits[IRQ_ERROR]) add_error_clear(cycle);
   endfunction
 
   // Cycle conversion
@@ -332,6 +342,60 @@ class pl_tb_model;
     errors.read(cycle, code, irq);
   endfunction
 
+  // Cycles in which DONE, ABORTED or INTERVAL is set. The bit reads 1 from that cycle on, and a
+  // clearing write in that same cycle leaves it set.
+  protected function void irq_sets(int unsigned index, ref longint sets[$]);
+    sets.delete();
+    if (start_error != ERR_NONE) return;
+    case (index)
+      IRQ_DONE: if (!aborted) sets.push_back(end_cycle);
+      IRQ_ABORTED: if (aborted) sets.push_back(end_cycle);
+      IRQ_INTERVAL: foreach (sigs[i]) sets.push_back(sigs[i].cycle + 1);
+      default: ;
+    endcase
+  endfunction
+
+  // IRQ_STATUS read in this cycle. A write clears a bit from the cycle after its access unless
+  // the bit is set in the cycle of the access.
+  function bit [IRQ_W-1:0] irq_status_at(longint cycle);
+    bit [IRQ_W-1:0] status = '0;
+    err_code_e code;
+    bit error_irq;
+    for (int unsigned b = 0; b < IRQ_W; b++) begin
+      longint sets[$];
+      longint from = -1;
+      bit value = irq_before[b];
+      if (b == IRQ_ERROR) continue;
+      irq_sets(b, sets);
+      foreach (sets[i]) if (sets[i] <= cycle && sets[i] > from) from = sets[i];
+      if (from >= 0) value = 1'b1;
+      foreach (irq_clears[i]) begin
+        if (irq_clears[i].bits[b] && irq_clears[i].access > from && irq_clears[i].access < cycle)
+          value = 1'b0;
+      end
+      status[b] = value;
+    end
+    errors.read(cycle, code, error_irq);
+    status[IRQ_ERROR] = error_irq;
+    return status;
+  endfunction
+
+  // o_irq comes from a flop of the status and enables of the cycle before
+  function bit irq_line_at(longint cycle, bit [IRQ_W-1:0] enable);
+    return (irq_status_at(cycle - 1) & enable) != 0;
+  endfunction
+
+  // DONE, ABORTED and INTERVAL once every event and clearing write is past
+  protected function void finish_irq();
+    longint last = end_cycle;
+    bit [IRQ_W-1:0] status;
+    foreach (irq_clears[i]) if (irq_clears[i].access > last) last = irq_clears[i].access;
+    status = irq_status_at(last + 16);
+    irq_status_end[IRQ_DONE] = status[IRQ_DONE];
+    irq_status_end[IRQ_ABORTED] = status[IRQ_ABORTED];
+    irq_status_end[IRQ_INTERVAL] = status[IRQ_INTERVAL];
+  endfunction
+
   // The refused requests of the run, its own START among them
   protected function void build_errors();
     longint last = start_cycle;
@@ -390,6 +454,7 @@ class pl_tb_model;
       );
     if (start_error != ERR_NONE) begin
       build_errors();
+      finish_irq();
       return;
     end
 
@@ -402,6 +467,7 @@ class pl_tb_model;
     compact();
     finish();
     build_errors();
+    finish_irq();
   endfunction
 
   protected function void clear();

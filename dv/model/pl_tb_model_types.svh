@@ -131,6 +131,12 @@ typedef enum int {
   REFUSE_APPLY_CHECK
 } pl_tb_refusal_e;
 
+// One write of IRQ_STATUS at its access cycle, with the bits it clears
+typedef struct {
+  longint access;
+  bit [IRQ_W-1:0] bits;
+} pl_tb_irq_clear_t;
+
 // One refused request at the access cycle of its write
 typedef struct {
   pl_tb_refusal_e kind;
