@@ -9,7 +9,7 @@ UNIT_TESTS := cells regs tdr seq clkctl prpg compactor mask model demo formal
 TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 mode_random.1 mode_random.2 \
   mode_random.3 rand_init.1 rand_init.2 \
   errors.1 errors_meet.1 errors_meet.2 busy_requests.1 reset_traffic.1 abort.1 r1_interval.1 r1_apply_x.1 \
-  irq_interval_clear.1 irq_clear_meet.1 ctrl_two_ports.1 \
+  irq_interval_clear.1 irq_clear_meet.1 irq_clear_meet.2 ctrl_two_ports.1 ctrl_two_ports.2 \
   mask_none.1 \
   r9_loc.1 r9_los.1 r9_es.1 x_unmasked.1 checker_selftest.1 \
   chan_topup.1 chan_topup.2 chan_topup_cube.1 chan_masks.1 chan_masks.2 chan_scanout.1 \

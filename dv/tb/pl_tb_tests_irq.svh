@@ -369,7 +369,9 @@ task automatic irq_scenario(input string what, input pl_tb_cfg cfg, input irq_ac
                        (best == 0) ? "as planned" : "one cycle after the planned one",
                        fewest
                        ));
-  void'(irq_misses(chosen, a + 1, last, enable, 1'b1));
+  fewest = irq_misses(chosen, a + 1, last, enable, 1'b1);
+  if (fewest != 0)
+    pl_tb_report::error($sformatf("%s: %0d misses of o_irq, IRQ_STATUS or ERROR", what, fewest));
 
   // PSLVERR only on staged writes while locked
   foreach (items[i]) begin
