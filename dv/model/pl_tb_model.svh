@@ -18,7 +18,11 @@ class pl_tb_model;
   bit [31:0] cfg_seed_hi = 32'h0000_0000;
   bit [255:0] static_mask = '0;
   bit [63:0] checkpoint[CHECKPOINT_DEPTH];
+
+  // Test mode on and ready before the first listed TEST_MODE write, and the active S until START
   bit tm_ready = 1;
+  int unsigned tm_settle = 0;
+  pl_tb_tm_write_t tm_writes[$];
   bit start_busy = 0;
   bit [31:0] prev_status = '0;
   longint start_cycle = 0;
@@ -70,6 +74,8 @@ class pl_tb_model;
   bit pass_end;
   bit fail_end;
   int unsigned unmasked_x;
+  pl_tb_model_tm tm;
+  int unsigned end_settle;
 
   // Timeline in run cycles
   protected int run_end;
@@ -92,11 +98,15 @@ class pl_tb_model;
   protected bit [255:0] ppm_mask[$];
   protected bit [63:0] load_seed[$];
   protected int unsigned final_cfg;
+  protected int request_aborts[$];
+
+  // Before every cycle a test can reach
+  localparam longint TM_PAST = -64'sd1000000;
 
   // Model chains
-  protected bit [255:0] chain_q[NUM_CHAINS];
+  protected bit [255:0] chain_q [NUM_CHAINS];
   protected bit [255:0] chain_qx[NUM_CHAINS];
-  protected bit [255:0] chain_l[NUM_CHAINS];
+  protected bit [255:0] chain_l [NUM_CHAINS];
   protected bit [255:0] chain_lx[NUM_CHAINS];
 
   function new(bit hold_latch = 1, bit decomp = 1, bit mask = 1, int se_pipe_stages = 2,
@@ -138,6 +148,12 @@ class pl_tb_model;
     busy_start_cycles.push_back(cycle);
   endfunction
 
+  // A TEST_MODE write, which changes the request from the next cycle
+  function void add_test_mode(longint cycle, bit value);
+    tm_writes.push_back('{cycle, value});
+    tm_writes.sort() with (item.cycle);
+  endfunction
+
   // A write to a staged register, refused while the configuration is locked
   function void add_staged_write(longint cycle);
     staged_write_cycles.push_back(cycle);
@@ -165,29 +181,48 @@ class pl_tb_model;
   // Per-cycle outputs
   //--------------------------------------------------------------------------------------------
 
+  // The run's own timeline from the START access until BUSY clears, the test-mode timeline
+  // before and after it
+  function bit in_run(longint cycle);
+    return start_error == ERR_NONE && cycle > start_cycle && cycle < end_cycle;
+  endfunction
+
   function bit [3:0] gate_en(longint cycle);
     int r = run_cycle(cycle);
+    if (tm != null && !in_run(cycle)) return tm.gate_en(cycle);
     return (r >= 0 && r < length) ? gate_q[r] : 4'h0;
   endfunction
 
   function bit [3:0] se_cell(longint cycle);
     int r = run_cycle(cycle);
+    if (tm != null && !in_run(cycle)) return scan_en(cycle - longint'(se_pipe));
     return (r >= 0 && r < length) ? se_q[r] : 4'hf;
   endfunction
 
   function bit [3:0] hu_cell(longint cycle);
     int r = run_cycle(cycle);
+    if (tm != null && !in_run(cycle))
+      return hold_latch_en ? hold_update(cycle - longint'(hu_pipe)) : 4'hf;
     return (r >= 0 && r < length) ? hu_q[r] : 4'hf;
   endfunction
 
   function bit [3:0] scan_en(longint cycle);
     int r = run_cycle(cycle);
+    if (tm != null && !in_run(cycle)) return tm.scan_en(cycle);
     return (r >= 0 && r < length) ? scan_en_q[r] : 4'hf;
   endfunction
 
   function bit [3:0] hold_update(longint cycle);
     int r = run_cycle(cycle);
+    if (tm != null && !in_run(cycle)) return tm.hold_update(cycle);
     return (r >= 0 && r < length) ? hold_update_q[r] : 4'hf;
+  endfunction
+
+  // The request in this cycle
+  function bit request_at(longint cycle);
+    bit request = tm_ready;
+    foreach (tm_writes[i]) if (tm_writes[i].cycle < cycle) request = tm_writes[i].value;
+    return request;
   endfunction
 
   function int strobe_at(longint cycle);
@@ -221,7 +256,8 @@ class pl_tb_model;
     if (start_error != ERR_NONE) return 0;
     foreach (applies[i]) begin
       int ra = run_cycle(applies[i].cycle);
-      if (ra < RUN_CHECK_CYCLES || ra >= run_end || applies[i].error == ERR_APPLY_PENDING) continue;
+      if (ra < int'(RUN_CHECK_CYCLES) || ra >= run_end || applies[i].error == ERR_APPLY_PENDING)
+        continue;
       if (cycle == applies[i].cycle + 1 || cycle == applies[i].cycle + 2) return 1;
     end
     return 0;
@@ -234,7 +270,7 @@ class pl_tb_model;
 
   function bit busy(longint cycle);
     int r = run_cycle(cycle);
-    return start_error == ERR_NONE && r >= RUN_CHECK_CYCLES && r < run_end;
+    return start_error == ERR_NONE && r >= int'(RUN_CHECK_CYCLES) && r < run_end;
   endfunction
 
   // STATUS from the START access on. DONE, PASS, FAIL and ABORTED keep prev_status until run
@@ -242,14 +278,17 @@ class pl_tb_model;
   function bit [31:0] status_at(longint cycle);
     int r = run_cycle(cycle);
     bit [31:0] status = '0;
-    status[STAT_TM_ACTIVE] = tm_ready;
-    status[STAT_TM_READY]  = tm_ready;
-    status[STAT_CHECKING]  = checking(cycle);
-    if (start_error != ERR_NONE || r < RUN_CHECK_CYCLES) begin
+    bit [31:0] tm_bits = '0;
+    tm_bits[STAT_TM_ACTIVE] = 1'b1;
+    tm_bits[STAT_TM_READY]  = 1'b1;
+    status[STAT_TM_ACTIVE]  = (tm != null) ? tm.tm_active(cycle) : tm_ready;
+    status[STAT_TM_READY]   = (tm != null) ? tm.tm_ready(cycle) : tm_ready;
+    status[STAT_CHECKING]   = checking(cycle);
+    if (start_error != ERR_NONE || r < int'(RUN_CHECK_CYCLES)) begin
       status[STAT_ABORTED:STAT_DONE] = prev_status[STAT_ABORTED:STAT_DONE];
       return status;
     end
-    if (r >= run_end) return status_end | status;
+    if (r >= run_end) return (status_end & ~tm_bits) | status;
     status[STAT_BUSY] = 1;
     status[STAT_APPLY_PENDING] = apply_pending(cycle);
     return status;
@@ -327,6 +366,21 @@ class pl_tb_model;
     return known;
   endfunction
 
+  // IRQ_STATUS in this cycle, for a run started with IRQ_STATUS clear
+  function bit [IRQ_W-1:0] irq_status_at(longint cycle);
+    bit [IRQ_W-1:0] bits = '0;
+    err_code_e code;
+    bit irq;
+    errors.read(cycle, code, irq);
+    bits[IRQ_ERROR] = irq;
+    if (start_error == ERR_NONE && cycle >= end_cycle) begin
+      bits[IRQ_DONE] = done_end;
+      bits[IRQ_ABORTED] = aborted;
+    end
+    foreach (sigs[i]) if (cycle > sigs[i].cycle) bits[IRQ_INTERVAL] = 1'b1;
+    return bits;
+  endfunction
+
   // ERROR and IRQ_STATUS.ERROR read in this cycle
   function void error_at(longint cycle, output err_code_e code, output bit irq);
     errors.read(cycle, code, irq);
@@ -383,18 +437,21 @@ class pl_tb_model;
     cfgs.push_back(pl_tb_model_cfg::decode_pat(cfg_mode, cfg_domain, static_mask, mask_en));
 
     if (start_busy) start_error = ERR_START_BUSY;
-    else if (!tm_ready) start_error = ERR_START_NO_TM;
+    else if (!ready_at_start()) start_error = ERR_START_NO_TM;
     else
       start_error = pl_tb_model_cfg::check(
           run, cfgs[0], hold_latch_en, decomp_en, mask_en, 0, cfgs[0].mode
       );
     if (start_error != ERR_NONE) begin
       build_errors();
+      build_tm();
       return;
     end
 
     build_timeline();
     fill_cycles();
+    end_settle = max2(cfgs[final_cfg].se_settle, cfgs[final_cfg].hu_settle);
+    find_request_aborts();
     apply_abort();
     check_timeline();
     stimulus();
@@ -402,6 +459,77 @@ class pl_tb_model;
     compact();
     finish();
     build_errors();
+    build_tm();
+    status_end[STAT_TM_ACTIVE] = tm.target();
+    status_end[STAT_TM_READY]  = tm.target();
+  endfunction
+
+  //--------------------------------------------------------------------------------------------
+  // Test mode
+  //--------------------------------------------------------------------------------------------
+
+  // START needs TM_READY and the request both set in its access cycle
+  protected function bit ready_at_start();
+    pl_tb_model_tm idle_only = new(se_pipe, hu_pipe);
+    bit request = tm_ready;
+    if (tm_ready) idle_only.add(1'b1, TM_PAST, 0);
+    foreach (tm_writes[i]) begin
+      if (tm_writes[i].cycle >= start_cycle || tm_writes[i].value == request) continue;
+      request = tm_writes[i].value;
+      idle_only.add(request, tm_writes[i].cycle, int'(tm_settle));
+    end
+    return idle_only.tm_ready(start_cycle) && request_at(start_cycle);
+  endfunction
+
+  // A clear of the request that the run takes as an ABORT, in run cycles of the ABORT write. The
+  // request of run cycle 3 decides over every change in the check, as if written in run cycle 2.
+  protected function void find_request_aborts();
+    request_aborts.delete();
+    if (!request_at(abs_cycle(RUN_CHECK_CYCLES))) request_aborts.push_back(RUN_CHECK_CYCLES - 1);
+    foreach (tm_writes[i]) begin
+      int ra = run_cycle(tm_writes[i].cycle);
+      if (!tm_writes[i].value && ra >= int'(RUN_CHECK_CYCLES)) request_aborts.push_back(ra);
+    end
+  endfunction
+
+  // Test-mode switches. A write outside the START check and the run switches as in idle. If a
+  // START passed the test-mode check and the configuration check refused it, the writes of its
+  // check count as one written in run cycle 2. An accepted run holds test mode until BUSY clears
+  // in y, and the request of y - 1 then counts as written in y - 2.
+  protected function void build_tm();
+    bit request = tm_ready;
+    bit held_done = 1'b1;
+    longint held_from = 0;
+    longint held_at = 0;
+    int settle = int'(tm_settle);
+
+    if (start_error != ERR_START_NO_TM && start_error != ERR_START_BUSY) begin
+      held_done = 1'b0;
+      held_from = start_cycle;
+      held_at   = (start_error == ERR_NONE) ? end_cycle - 2 : abs_cycle(RUN_CHECK_CYCLES - 1);
+    end
+    tm = new(se_pipe, hu_pipe);
+    if (tm_ready) tm.add(1'b1, TM_PAST, 0);
+
+    foreach (tm_writes[i]) begin
+      longint at = tm_writes[i].cycle;
+      if (!held_done && at >= held_from && at <= held_at) begin
+        request = tm_writes[i].value;
+        continue;
+      end
+      if (!held_done && at > held_at) begin
+        held_done = 1'b1;
+        if (start_error == ERR_NONE) settle = int'(end_settle);
+        if (request != tm.target()) tm.add(request, held_at, settle);
+      end
+      if (tm_writes[i].value == request) continue;
+      request = tm_writes[i].value;
+      tm.add(request, at, settle);
+    end
+    if (!held_done) begin
+      if (start_error == ERR_NONE) settle = int'(end_settle);
+      if (request != tm.target()) tm.add(request, held_at, settle);
+    end
   endfunction
 
   protected function void clear();
@@ -499,7 +627,7 @@ class pl_tb_model;
   protected function bit resolve_apply(int i, int boundary, ref int pending_until);
     int ra = run_cycle(applies[i].cycle);
     pl_tb_pat_t pat;
-    if (ra < RUN_CHECK_CYCLES) return 0;
+    if (ra < int'(RUN_CHECK_CYCLES)) return 0;
     if (ra <= pending_until) begin
       applies[i].error = ERR_APPLY_PENDING;
       return 0;
@@ -725,7 +853,11 @@ class pl_tb_model;
 
     foreach (abort_cycles[i]) begin
       int ra = run_cycle(abort_cycles[i]);
-      if (ra >= RUN_CHECK_CYCLES && ra + 2 < run_end && (x < 0 || ra + 2 < x)) x = ra + 2;
+      if (ra >= int'(RUN_CHECK_CYCLES) && ra + 2 < run_end && (x < 0 || ra + 2 < x)) x = ra + 2;
+    end
+    foreach (request_aborts[i]) begin
+      int ra = request_aborts[i];
+      if (ra + 2 < run_end && (x < 0 || ra + 2 < x)) x = ra + 2;
     end
     if (x < 0) return;
     aborted   = 1;
@@ -738,6 +870,7 @@ class pl_tb_model;
     if (target < 0) begin
       pat = cfgs[owner_cfg(x)];
       s_settle = max2(pat.se_settle, pat.hu_settle);
+      end_settle = s_settle;
       abort_case = 1;
       cut = x + 1;
       busy_end = x + 1 + q + s_settle;
@@ -751,6 +884,7 @@ class pl_tb_model;
       int high_from = window_end;
       pat = cfgs[events[target].cfg];
       s_settle = max2(pat.se_settle, pat.hu_settle);
+      end_settle = s_settle;
       abort_case = 2;
       cut = window_end;
 
@@ -1181,8 +1315,6 @@ class pl_tb_model;
     status_end[STAT_PASS] = pass_end;
     status_end[STAT_FAIL] = fail_end;
     status_end[STAT_ABORTED] = aborted;
-    status_end[STAT_TM_ACTIVE] = 1;
-    status_end[STAT_TM_READY] = 1;
 
     irq_status_end[IRQ_DONE] = done_end;
     irq_status_end[IRQ_ABORTED] = aborted;

@@ -9,7 +9,7 @@ package pl_tb_model_pkg;
   `include "pl_tb_model_datapath.svh"
   `include "pl_tb_model_cfg.svh"
   `include "pl_tb_model_errors.svh"
-  `include "pl_tb_model.svh"
   `include "pl_tb_model_tm.svh"
+  `include "pl_tb_model.svh"
 
 endpackage

@@ -10,15 +10,15 @@ class pl_tb_model_tm;
     hu_pipe = hu_pipe_stages;
   endfunction
 
-  // A switch requested while the opposite one runs is taken as if written in the cycle that one
-  // finishes
+  // A switch requested while the opposite one runs starts in the first cycle of the state that
+  // one reaches, as if the request had changed in that cycle, so as if written one cycle earlier
   function void add(bit entry, longint cycle, int settle);
     pl_tb_tm_switch_t change;
     longint start = cycle;
     if (switches.size() > 0) begin
       pl_tb_tm_switch_t last = switches[switches.size()-1];
-      longint finished = last.cycle + 2 + longint'(queue_depth()) + longint'(last.settle);
-      if (start < finished) start = finished;
+      longint reached = last.cycle + 2 + longint'(queue_depth()) + longint'(last.settle);
+      if (start < reached - 1) start = reached - 1;
     end
     change.entry  = entry;
     change.cycle  = start;
@@ -68,6 +68,16 @@ class pl_tb_model_tm;
 
   function bit [3:0] se_cell(longint cycle);
     return scan_en(cycle - longint'(se_pipe));
+  endfunction
+
+  // Hold update is high with test mode off and in test-mode idle
+  function bit [3:0] hold_update(longint cycle);
+    return 4'hf;
+  endfunction
+
+  // The request the last switch went to
+  function bit target();
+    return switches.size() > 0 && switches[switches.size()-1].entry;
   endfunction
 
 endclass

@@ -121,6 +121,12 @@ typedef struct {
   int     settle;
 } pl_tb_tm_switch_t;
 
+// One TEST_MODE write at its access cycle
+typedef struct {
+  longint cycle;
+  bit     value;
+} pl_tb_tm_write_t;
+
 // Kinds of refused request, each with its own latch cycle
 typedef enum int {
   REFUSE_CFG_LOCKED,

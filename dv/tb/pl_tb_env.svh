@@ -327,6 +327,7 @@ class pl_tb_env;
     model.static_mask = cfg.static_mask;
     foreach (checkpoint[k]) model.checkpoint[k] = checkpoint[k];
     model.tm_ready = test_mode;
+    model.tm_settle = active_settle;
     model.prev_known = 1'b1;
     model.prev_status = last_status;
     model.prev_pattern = last_pattern;
