@@ -17,7 +17,8 @@ TOP_TESTS := loc_smoke.1 loc_random.1 loc_random.2 loc_random.3 mode_random.1 mo
   corner_settle_bounds.1 corner_overhead.1 corner_short_interval.1 corner_reset_capture.1 \
   corner_tm_exit.1 corner_abort_sweep.2 corner_overhead.2 \
   tdr_regs.1 tdr_apply_abort.1 tdr_coherent.1 tdr_resets.1 tdr_resets.2 tdr_overrun.1 \
-  tdr_meet.1 tdr_meet.2 tdr_r7.1 tdr_r7.2 tdr_short_scans.1 tdr_hold_reset.1
+  tdr_meet.1 tdr_meet.2 tdr_r7.1 tdr_r7.2 tdr_short_scans.1 tdr_hold_reset.1 \
+  tm_start_clear.1 tm_clear_sweep.1 tm_clear_meet.1 tm_clear_set.1 tm_run_end.1
 
 # The testbench of the default build is also the coverage build, so every run of it leaves a
 # coverage data file. make coverage takes its 21 top-level runs from here and repeats one only when
@@ -45,6 +46,7 @@ HOLD_LATCH_TESTS += corner_abort_window.1  # ABORT between a hold-update launch 
 # Without hold latches, where hold update must stay high through exits and aborts
 PLAIN_TESTS := corner_tm_exit.1      # test-mode exit in a LOC shift and capture window
 PLAIN_TESTS += corner_abort_window.1 # ABORT between launch and capture in LOC and LOS
+PLAIN_TESTS += tm_clear_sweep.1      # test mode cleared around the START check
 
 # With channels
 DECOMP_TESTS := chan_topup.1         # top-up in each launch mode
@@ -69,6 +71,8 @@ PIPE_TESTS := loc_smoke.1            # LOC end to end
 PIPE_TESTS += r9_los.1               # LOS, scan enable falling right after the launch
 PIPE_TESTS += r9_es.1                # ES, the first hold-update rise through either depth
 PIPE_TESTS += corner_tm_exit.1       # test-mode entry and exit with Q = 4
+PIPE_TESTS += tm_clear_sweep.1       # test mode cleared in every cycle around the START check
+PIPE_TESTS += tm_run_end.1           # exit decided at the end of BUSY, and an entry right after it
 PIPE_TESTS += abort.1                # ABORT just before, at and after the commit point
 PIPE_TESTS += corner_abort_window.1  # ABORT between launch and capture in every mode
 PIPE_TESTS += mode_random.1          # random configurations

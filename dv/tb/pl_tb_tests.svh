@@ -65,10 +65,12 @@ class pl_tb_tests;
         bit corner_known;
         bit channel_known;
         bit tdr_known;
+        bit tm_known;
         run_corner_test(name, corner_known);
         if (!corner_known) run_channel_test(name, channel_known);
         if (!corner_known && !channel_known) run_tdr_test(name, tdr_known);
-        if (!corner_known && !channel_known && !tdr_known)
+        if (!corner_known && !channel_known && !tdr_known) run_tm_test(name, tm_known);
+        if (!corner_known && !channel_known && !tdr_known && !tm_known)
           pl_tb_report::error({"unknown test ", name});
       end
     endcase
@@ -78,6 +80,7 @@ class pl_tb_tests;
   `include "pl_tb_tests_channel.svh"
   `include "pl_tb_tests_tdr.svh"
   `include "pl_tb_tests_errors.svh"
+  `include "pl_tb_tests_tm.svh"
 
   task automatic loc_smoke();
     pl_tb_cfg   cfg = env.new_cfg();
