@@ -595,7 +595,8 @@ module tb_clkctl
   end
 
   // One run from the cycle before START to well after its end
-  task automatic do_run(int x);
+  // Prediction and sequencer state of a run with an abort acting in run cycle x (none if x < 0)
+  task automatic prepare_run(int x);
     build_commands();
     predict();
     if (x >= 0) apply_abort(x);
@@ -609,6 +610,10 @@ module tb_clkctl
     cmd_next = 0;
     wait_cap = 1'b0;
     mismatches_this_run = 0;
+  endtask
+
+  task automatic do_run(int x);
+    prepare_run(x);
     @(negedge clk);
     rc = 0;
     running = 1'b1;
@@ -776,19 +781,7 @@ module tb_clkctl
     pats[0] = random_pattern(MODE_LOC, 1'b1);
     pats[1] = pats[0];
     pats[2] = pats[0];
-    build_commands();
-    predict();
-    apply_abort(4);
-    check_prediction();
-    abort_cycle = 4;
-    active_run = '0;
-    active_run.chain_len = CHAIN_LEN_W'(chain_len);
-    active_run.topup_en = topup;
-    active_pat = to_cfg(pats[0]);
-    pattern_active = 0;
-    cmd_next = 0;
-    wait_cap = 1'b0;
-    mismatches_this_run = 0;
+    prepare_run(4);
     y = exp_done_cycle + 1;
     q_s = LEAD + settle_of(0);
     @(negedge clk);
