@@ -201,6 +201,86 @@ in the specification.
      - ``unit-tdr`` serves 1,140 requests behind APB access phases, but an unmapped address among
        them is not counted. Passing.
 
+Review of the test-mode and interrupt repairs
+---------------------------------------------
+
+The faults M1 to M6 were found in release 1.1 after its layout, each with a case that fails. Their
+repair changed the test-mode rules of the specification, so the change went through the same
+review, with the requirements, the specification and the change in hand. It found the wording
+fault M7 and no fault in the repaired RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - LOC, *D* = 2, settle windows 0, *L* = 8, one pattern, TEST_MODE cleared in run cycle 1 of
+       an accepted START. The clock controller left test-mode idle for the exit before the run
+       start reached it, and the sequencer set BUSY and sent the abort, which the controller only
+       takes in a run. BUSY stayed set until reset.
+     - high
+     - The sequencer marks run cycles 0 to 2 of a START that test mode admitted, and the clock
+       controller stays in test-mode idle while they last. A change of the request in the check
+       acts as if it had been written in run cycle 2.
+     - ``top-tm_start_clear`` (the case, every output in every cycle against the model),
+       ``top-tm_clear_sweep`` (a clear in every cycle from two cycles before the START access to
+       run cycle 3, on both ports), ``top-tm_clear_set`` (a clear and a new set within the
+       check), ``unit-seq`` and ``unit-clkctl`` (a clear in each check cycle). Passing.
+   * - M2
+     - A TEST_MODE clear served on one port and a START on the other in the next cycle, in which
+       TM_READY still reads 1. The START passed its check while the controller was already
+       leaving test mode, and the block hung as in M1.
+     - high
+     - START is refused with START_NO_TM unless TM_READY and the request are both set in its
+       access cycle.
+     - ``top-tm_clear_meet`` (both port orders), ``unit-seq`` (START in the cycle after a clear).
+       Passing.
+   * - M3
+     - A clear during the check of a START that the check refuses had no rule.
+     - low
+     - The specification states it. The idle exit follows as if the clear had been written in run
+       cycle 2.
+     - ``top-tm_clear_sweep`` (each cycle also with a START refused by its check),
+       ``top-tm_clear_set``, ``unit-clkctl`` (a clear in the check with no run start). Passing.
+   * - M4
+     - W1C of IRQ_STATUS.INTERVAL in *t* + 4, the first cycle in which it reads 1. The bit
+       cleared and ``o_irq`` fell, so software lost the close of that interval.
+     - medium
+     - INTERVAL counts from the cycle in which it first reads 1, as DONE and ABORTED do.
+     - ``top-irq_interval_clear`` (the case, and the clear swept over *t* + 2 to *t* + 6 on both
+       ports), ``top-irq_clear_meet`` (a clear of every IRQ_STATUS bit in the cycle before, of and
+       after its event), ``unit-regs``. Passing.
+   * - M5
+     - CTRL writes of the two ports served in consecutive cycles during a run. An assertion that
+       no request pulse follows another stopped the simulation, although the block behaved as
+       specified.
+     - low
+     - The assertion checks that every request pulse follows a CTRL write served in the cycle
+       before.
+     - ``top-ctrl_two_ports`` (every pair of START, APPLY and ABORT on the two ports in both
+       orders), ``unit-regs``. Passing.
+   * - M6
+     - The SDC timed every port against a leaf flop. ``o_clk_gate_en`` goes to the latch-based
+       clock gate at the domain root, which closes about one insertion delay before that edge,
+       and TDO changes on the falling TCK edge, so ``o_tdo`` and ``i_tdi`` are half-period paths.
+       The budgets were weaker than the SDC stated.
+     - medium
+     - The enables are timed against the ideal clock at the root and the TDO paths against the
+       falling edge, with the stated budgets.
+     - ``make pnr`` and ``make pnr-report`` on the corrected SDC: every net routed, no router
+       violation, no negative setup or hold slack at WC and BC. Passing.
+   * - M7
+     - The first wording of the M1 fix said that the run is aborted as by an ABORT written in run
+       cycle 2, but an ABORT during the START check has no effect.
+     - low
+     - The specification names the cycle the abort acts from, run cycle 4.
+     - The tests of M1 predict the abort from run cycle 4. Passing.
+
 Claims that held
 ----------------
 
