@@ -988,13 +988,15 @@ module tb_model;
     expect_eq("exit active until", tm.tm_active(306), 1);
     expect_eq("exit active clears", tm.tm_active(307), 0);
 
-    // Entry written during the exit waits for it
+    // Entry written during the exit waits for it and acts as if written in 306, one cycle before
+    // the exit reaches off in 307, so the gates are high in 307 only
     tm.add(1, 302, 3);
     expect_eq("late entry waits", tm.gate_en(306), 4'h0);
-    expect_eq("late entry gate high", tm.gate_en(308), 4'hf);
-    expect_eq("late entry gate low", tm.gate_en(309), 4'h0);
-    expect_eq("late entry active", tm.tm_active(309), 1);
-    expect_eq("late entry ready", tm.tm_ready(314), 1);
+    expect_eq("late entry gate high", tm.gate_en(307), 4'hf);
+    expect_eq("late entry gate low", tm.gate_en(308), 4'h0);
+    expect_eq("late entry active", tm.tm_active(308), 1);
+    expect_eq("late entry not ready", tm.tm_ready(312), 0);
+    expect_eq("late entry ready", tm.tm_ready(313), 1);
   endtask
 
   initial begin
