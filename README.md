@@ -1,10 +1,12 @@
 # Passau-LBIST and the Passau scan network
 
 This repository holds two blocks, each usable alone. Passau-LBIST is described first. It is at
-release 1.1: the release RTL laid out with port constraints that follow the corner being timed,
-its clock controller's pulse rules proved by k-induction, and a leaner CI. The Passau scan
-network, its first companion block, has its own section at the end, with its own results and
-known issues.
+release 1.2, which repairs four faults of release 1.1 and lays the block out again: a TEST_MODE
+clear that met a START's check could hang the block, a clear of IRQ_STATUS.INTERVAL in the first
+cycle in which it reads 1 lost the event, a request assertion fired on legal traffic of the two
+ports, and the SDC timed the clock-gate enables and the TDO paths with weaker budgets than it
+stated. The Passau scan network, its first companion block, has its own section at the end, with
+its own results and known issues.
 
 Passau-LBIST is an at-speed logic BIST and scan-compression subsystem for one logic partition of a
 GDDR7 memory controller. It loads 256 scan chains from a 64-bit ring generator through a phase
@@ -126,16 +128,17 @@ gate-level targets run outside CI, because each needs the OpenROAD flow or takes
 ## Measured results
 
 Every figure names the make target that measured it and the tree it was measured on. The release
-tree is the tree of this README, unless a row names an earlier commit or release. The Passau-LBIST
-RTL has not changed since release 1.0 (release 1.1 changed its constraints, proofs, testbench
-builds and CI), so the synthesis, encoding and transition-fault rows of release 1.0 still
-describe it. The targets of the requirements are given as written there.
+tree is the tree of this README, unless a row names an earlier commit or release. Release 1.2
+changed the sequencer, the clock controller's test-mode control and the register unit. The
+pattern source, the compactor, the cells and the demonstrator are those of release 1.0, so its
+encoding, transition-fault and equivalence rows still describe them. The targets of the
+requirements are given as written there.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | lint of the eight builds, the two pipeline builds and the cells | clean | 17 of 17 jobs clean, every waiver commented | `make lint` |
 | latches, loops, undriven and multiply driven nets | none unintended | none, in all ten builds | `make elab` |
-| unit and top-level tests | all pass | 162 passed, 0 failed: 11 unit tests, the encoding and transition-fault measurements, and 149 top-level tests (56 on the default build 111, 9 to 14 on each of the other seven builds, 7 on each pipeline build) | `make test` |
+| unit and top-level tests | all pass | 180 passed, 0 failed: 11 unit tests, the encoding and transition-fault measurements, and 167 top-level tests (66 on the default build 111, 10 to 14 on each of the other seven builds, 9 on each pipeline build), in the CI run below | `make test` |
 | mutants | every one killed, at most 2 waived | 28 of the 30 rows killed, and M014 and M028 proved equivalent by eqy within the same run; none waived | `make mutants` |
 | top-up encoding, cubes of up to 600 care bits | at least 98% | 100% of 160 cubes (40 each at 100, 300, 450 and 600 care bits) | `make encode` |
 | top-up encoding, larger sample, earlier release | at least 98% | 100% of 800 cubes (200 each at the same sizes) | `make encode ENCODE_ARGS="--cubes-per-size 200"` |
@@ -143,22 +146,22 @@ describe it. The targets of the requirements are given as written there.
 | transition-fault coverage, 16,384 LOC patterns, earlier release | at least 10 points below ES | 59.21% (61.82% without tied lines), 22.74 points below ES | `make tfcov` |
 | transition-fault coverage, sample of 10,000 faults | as above | ES 82.04% +-0.75, LOC 59.20% +-0.96 (95% intervals), 22.84 points apart | `make test` |
 | per-pattern overhead | at most 12 cycles | every configuration above 12 is refused; 12 runs and matches the model in each mode | `make top-corner_overhead.1` |
-| line and branch coverage of `rtl/` | 90% | 254 of 254 line points (100%), 463 of 470 branch points (98.5%), 8 exclusions each with its reason | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 255 of 255 line points (100%), 465 of 472 branch points (98.5%), 8 exclusions each with its reason | `make coverage` |
 | cover points of the test plan | all hit | 59 of 59 | `make coverage` |
-| test-off equivalence of the demonstrator partition, on commit 4b32548, whose RTL is that of this release | proved | proved, 703 of 703 partitions, default build, in 107 minutes on two jobs on a shared machine | `make equiv` |
+| test-off equivalence of the demonstrator partition, on commit 4b32548, whose cells and demonstrator are those of this release | proved | proved, 703 of 703 partitions, default build, in 107 minutes on two jobs on a shared machine | `make equiv` |
 | compactor detection at 16 chains, hold-latch opacity | proved | proved by k-induction | `make formal` |
 | pulse-count, spacing and settle rules, every accepted window, D = 1 to 8, L = 5 to 256, any pattern count | proved | proved by k-induction at depth 3 in LOC, LOS and ES, with about 45 invariants on the engines' state, each proved itself | `make formal` |
 | pulse-count, spacing and settle rules, two patterns and the final unload, second check | | bounded, D = 1 and 2, L = 5, one preset window per mode, depth 72, 69 and 92 (LOC, LOS, ES) | `make formal` |
 | formal tasks | all pass | 17 passed, 0 failed | `make formal` |
-| worst setup slack at 320 MHz, ASAP7 slow corner, before placement | no negative slack | +1085.4 ps (ideal clocks), 0 constraint problems | `make synth` |
-| cells and area of the default build | | 36,209 cells and 4,985.5 um2 after synthesis | `make synth` |
+| worst setup slack at 320 MHz, ASAP7 slow corner, before placement | no negative slack | +1,191.8 ps (ideal clocks), 0 constraint problems | `make synth` |
+| cells and area of the default build | | 36,336 cells and 5,027.9 um2 after synthesis | `make synth` |
 | control outputs after reset, routed netlist from X | all known | 201 checks of 22 control outputs, all known, and no unknown data output bit, on the routed netlist of the layout below | `make gls-reset GLS_NETLIST=<layout>/6_final.v` |
-| top-level tests on the routed netlist | pass | `loc_smoke.1` (18,747 checks) and the ES test `r9_es.1` (183,910 checks) passed, 0 errors, on the routed netlist of the layout below | `make gls-top GLS_NETLIST=<layout>/6_final.v GLS_TEST=...` |
-| routed layout of the release RTL and constraints | every net routed, 0 DRC, no negative slack at WC and BC, no unconstrained port | every net routed (0 open nets in the extracted parasitics), 0 router violations, no constraint problem; setup +708.9 ps at WC and +1,823.8 ps at BC; hold +62.0 ps at WC and +27.5 ps at BC; 1 hold buffer at the clock tree step and none at global route (160 and 1,194 in the layout of release 1.0) | `make pnr`, `make pnr-report` |
-| layout size, same run | | 34,220 cells, 4,993.5 um2 in a 16,406.5 um2 core (30.4%) | `make pnr-report` |
-| worst setup slack per unit in the routed layout, WC | | clock controller +708.9 ps, registers +1,099.1 ps, pattern source +1,876.6 ps, sequencer +1,911.2 ps, mask unit +1,990.0 ps, compactor +2,323.7 ps, output ports +1,346.0 ps | `make pnr-report` |
-| CPU time of Passau-LBIST's part of the CI run, without formal | at most 120 core-minutes | 104.8 core-minutes: lint 0.4, elab 0.4, test 86.8 (35.3 of it the ten testbench builds), coverage 0.1, mutants 17.1; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; the mutant figure was taken before the two equivalence proofs joined the mutant run, which add about 4.5 core-minutes | `make lint`, `make elab`, `make test`, `make coverage`, `make mutants` |
-| CI run of both blocks, on this tree's code (commit 0961e27, whose later changes touch this README only) | about 30 minutes | 40.4 minutes on 8 cores and 202.6 core-minutes (user and system time of the whole run, Python environment included), from a clean clone with an empty home folder, so with an empty compiler cache, while a gate-level build used about two cores for its first 25 minutes; Passau-LBIST's targets ended after 8 s (lint), 17 s (elab), 22.3 min (test), 22.3 min (coverage) and 26.6 min (mutants), the scan network's after 26.7, 27.5, 34.5 and 39.8 min, formal and psn-formal beside them after 12.4 and 15.7 min; 678 passed, 0 failed; over the aim (see Known issues) | `.ci/run` |
+| top-level tests on the routed netlist | pass | `loc_smoke.1` (18,747 checks), the ES test `r9_es.1` (183,910 checks), the test-mode case `tm_start_clear.1` (1,332 checks) and the interrupt case `irq_interval_clear.1` (12,833 checks) passed, 0 errors, on the routed netlist of the layout below | `make gls-top GLS_NETLIST=<layout>/6_final.v GLS_TEST=...` |
+| routed layout of the release RTL and constraints | every net routed, 0 DRC, no negative slack at WC and BC, no unconstrained port | every net routed (0 open nets in the extracted parasitics), 0 router violations, no constraint problem; setup +840.6 ps at WC and +1,902.8 ps at BC; hold +59.6 ps at WC and +31.2 ps at BC; 4 hold buffers at the clock tree step and none at global route | `make pnr`, `make pnr-report` |
+| layout size, same run | | 33,984 cells, 4,973.9 um2 in a 16,545.2 um2 core (30.1%) | `make pnr-report` |
+| worst setup slack per unit in the routed layout, WC | | clock controller +840.6 ps, registers +1,183.3 ps, sequencer +1,861.1 ps, mask unit +1,928.1 ps, pattern source +1,939.2 ps, compactor +2,340.3 ps, output ports +1,456.5 ps | `make pnr-report` |
+| CPU time of Passau-LBIST's part of the CI run, without formal, on the tree of release 1.1 (before the 18 top-level runs that release 1.2 adds) | at most 120 core-minutes | 104.8 core-minutes: lint 0.4, elab 0.4, test 86.8 (35.3 of it the ten testbench builds), coverage 0.1, mutants 17.1; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; the mutant figure was taken before the two equivalence proofs joined the mutant run, which add about 4.5 core-minutes | `make lint`, `make elab`, `make test`, `make coverage`, `make mutants` |
+| CI run of both blocks, on this tree's code (commit 6768dea, whose later changes touch this README only) | about 30 minutes | 34.7 minutes on 8 cores and 192.2 core-minutes (user and system time of the whole run, Python environment included), from a clean clone with an empty home folder, so with an empty compiler cache, with no other job on the machine; Passau-LBIST's targets ended after 4 s (lint), 8 s (elab), 18.9 min (test), 19.0 min (coverage) and 23.1 min (mutants), the scan network's after 23.2, 23.9, 29.6 and 34.4 min, formal and psn-formal beside them after 9.6 and 13.2 min; 696 passed, 0 failed; over the aim (see Known issues) | `.ci/run` |
 
 The coverage figures come from the eleven unit tests and these top-level tests of the default
 build: `tdr_resets.1`, `tdr_resets.2`, `chan_masks.1`, `chan_masks.2`, `tdr_coherent.1`,
@@ -175,23 +178,25 @@ Per unit, from `make synth` of the release RTL at the slow corner before placeme
 
 | unit | cells | area (um2) | worst setup slack (ps) |
 | --- | --- | --- | --- |
-| registers, TDR arbitration, checkpoint table and test data register | 21,545 | 2,939.3 | 1670.0 |
-| clock controller (gate engine, lead engine, control) | 4,882 | 594.9 | 1085.4 |
-| pattern source | 2,524 | 390.0 | 2203.1 |
-| sequencer with the configuration check | 2,512 | 354.7 | 2082.8 |
-| mask unit | 2,374 | 360.0 | 2539.3 |
-| compactor | 2,214 | 331.3 | 2172.2 |
-| reset synchronizer and top | 158 | 15.3 | 2995.8 |
-| output ports | | | 2123.3 |
+| registers, TDR arbitration, checkpoint table and test data register | 21,834 | 2,997.1 | 1926.2 |
+| clock controller (gate engine, lead engine, control) | 4,777 | 585.8 | 1191.8 |
+| pattern source | 2,524 | 390.0 | 2453.1 |
+| sequencer with the configuration check | 2,471 | 349.7 | 2053.8 |
+| mask unit | 2,374 | 360.0 | 2602.7 |
+| compactor | 2,207 | 330.6 | 2422.2 |
+| reset synchronizer and top | 149 | 14.6 | 2995.8 |
+| output ports | | | 1900.2 |
 
-The layout was run from the release configuration and SDC on the release RTL. The SDC gives every
-port delay against the clock as it arrives at one leaf flop of the block (`-reference_pin`), so
-the neighbours' insertion delay follows the corner being timed (about 250 ps at WC and 140 ps at
-BC, as the block's own tree). With it the clock tree step added one hold buffer and the global
-route step none. Detailed routing started from 9,758 violations after its first pass and reached
-0 after its seventh, in 132 minutes on six threads on a machine that other jobs shared, with a peak
-of 13.6 GB. The run was stopped once in detailed routing and resumed from its global-route
-result, which is the flow's own restart point.
+The layout was run from the release configuration and SDC on the release RTL. The SDC gives the
+port delays of the neighbouring flops against the clock as it arrives at one leaf flop of the
+block (`-reference_pin`), so the neighbours' insertion delay follows the corner being timed (about
+250 ps at WC and 140 ps at BC, as the block's own tree). Two groups are timed differently. The
+clock-gate enables go to the latch at each domain's root, which closes on the root edge, so they
+are timed against the ideal clock. TDO changes on the falling TCK edge, so `o_tdo` and `i_tdi` are
+timed against it as half-period paths. The clock tree step added four hold buffers and the global
+route step none. Detailed routing started from 9,000 violations after its first pass and reached
+0 after its seventh, in 65 minutes on six threads with a peak of 13.5 GB, and the whole flow took
+101 minutes.
 
 To show that the tests fail when the block is wrong, bugs were planted on purpose, each in its own
 copy of the tree, and the named check was run on each copy. These are deliberate test bugs, never
@@ -215,7 +220,7 @@ part of the product.
 
 Each line is a missed or unmeasured target, a failing test or a weakness, with its reason.
 
-* The layout meets its targets on the release RTL, but its hold margin at BC is 27.5 ps. The
+* The layout meets its targets on the release RTL, but its hold margin at BC is 31.2 ps. The
   neighbours' insertion delay is modelled as equal to the block's own at each corner (see the
   SDC), so a partition whose tree is much shorter or longer than the block's eats that margin.
 * The demonstrator oracle of a top-level run answers its calls from one server process per test.
@@ -223,8 +228,8 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   run's log, which is correct but slower. Calls from outside the make rules (`make unit-demo`,
   the transition-fault script, `make gls-top`, a direct run of the testbench) start Python for
   every call.
-* The CI run of both blocks took 40.4 minutes on 8 cores from an empty compiler cache, against an
-  aim of half an hour. Passau-LBIST's targets end after 26.6 minutes, and the scan network's part
+* The CI run of both blocks took 34.7 minutes on 8 cores from an empty compiler cache, against an
+  aim of half an hour. Passau-LBIST's targets end after 23.1 minutes, and the scan network's part
   (see its known issues) takes the rest.
 * A run that uses the channels must be started through APB, because a START through the test data
   register is served in one of two cycles that the tester cannot see before the first seed beat.
@@ -276,6 +281,21 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
 * The top-up stream files use L of 64 or less, so in `top-chan_topup_cube` every chain is masked
   and only the stimulus side (care bits, slices, beat kinds) is checked there. `top-chan_abort`
   also masks every chain and checks timing, beat kinds and slices only.
+* The START check's hold of test mode is checked in simulation only. The clock controller's proofs
+  keep test mode on for the whole run, so the new exit condition never acts in them.
+* The test-mode tests place every TDR write in an exact cycle by an APB access that pins the serve
+  cycle, so a TDR write served in the earlier of its two possible cycles is not covered there, and
+  a TDR clear in run cycle 1 is not placed (APB covers it). Rapid toggles of the request within one
+  switch sequence are not covered. `tm_clear_set` and `tm_run_end` run on the default build and the
+  pipeline builds only.
+* The test-mode, interrupt and two-port request tests mask every chain, or leave chains unmasked
+  with unknown responses, so their signatures are not checked. A W1C cannot meet the CFG_LOCKED
+  event, because a staged write and an IRQ_STATUS write are never served in one cycle. For
+  START_BUSY and APPLY_PENDING the TDR clear in the event cycle cannot be pinned, so
+  `irq_clear_meet` predicts both possible serve cycles and keeps the one that fits.
+* The random phase of `unit-regs` keeps the TCK side in reset, so CTRL writes of the two ports in
+  consecutive cycles are checked in its directed cases only, and the random runs of `unit-seq`
+  never clear test mode during a START check.
 * The demonstrator confines its X sources to chains 14 and 15 by design. This is shown in
   simulation, and `make tfcov` checks that no X source reaches an observed flop in one capture,
   but it is not proved.
@@ -371,7 +391,7 @@ end of the first flush after reset. Both were written from the interface specifi
 | worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +385.8 ps, 8,085 cells, 1,007.3 um2 | `make psn-synth-psn_scan_node` |
 | worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,016.5 ps, 140,297 cells, 18,008.8 um2, of which the repair controller is 105,421 cells | `make psn-synth-psn_host_top` |
 | mutants | every one killed, at most 2 waived | 23 of 30 killed, 6 proved equivalent by eqy within the same run (M002, M006, M007, M019, M028, M030), 1 waived as equivalent by reasoning (M003, see Known issues) | `make psn-mutants` |
-| unit, ring and repair tests | all pass | 343 passed, 0 failed: 6 unit tests (the repair controller's at W = 16 and 32), 118 ring tests and 219 repair tests (three seeds each) over the four builds and the wide-map variant | `make psn-test` |
+| unit, ring and repair tests | all pass | 343 passed, 0 failed: 6 unit tests (the repair controller's at W = 16 and 32, the test clock cell's with the cell at a time unit of 1 ps and of 1 ns), 118 ring tests and 219 repair tests (three seeds each) over the four builds and the wide-map variant | `make psn-test` |
 | power-on repair of the reference map | exactly the model's cycle count | every power-on, command, readback and soft repair run of the repair tests ends in the model's cycle, from its command or the end of the first flush; a corrupted image loads no chain | `make psn-test` |
 | CPU time of the scan network's part of the CI run | at most 30 core-minutes | 63.6 core-minutes before the W = 32 proofs, the controller's W = 32 unit test and the new repair tests joined it: lint 0.2, elab 3.9, test 27.7, mutants 27.5, formal 4.3; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; missed (see Known issues) | `make psn-lint`, `make psn-elab`, `make psn-test`, `make psn-mutants`, `make psn-formal` |
 
@@ -414,3 +434,7 @@ end of the first flush after reset. Both were written from the interface specifi
   reset is not tested, and the specification does not state what the controller makes of it.
 * Proved mutants are not also run against their unit test, and the proofs use one parameter set
   each.
+* The test clock cell's unit test passes on seed 1, which `make psn-test` runs, but fails on most
+  other seeds (2, 3, 5, 6 and 10 among them) with start-up edges that its predictor does not
+  expect, capture pulse counts that differ from the controller's, or too few settled edges. The
+  cell's phase check itself passes at both time units.
