@@ -929,12 +929,12 @@ side sees the clock side come back up at most eight TCK periods after ``i_rst_n`
 TCK and 320 MHz ``i_clk``). The clock-side-reset flag is set while the TCK side sees the clock
 side down. A capture in that time reports the flag and leaves it set, and the first capture after
 it reports the flag and clears it, as any capture clears overrun. So a short ``i_clk`` reset may
-be reported by more than one capture. The first capture after power-on reports it, because the
-clock side stays down after its power-on reset until the TCK side, out of TRST, has acknowledged
-it. ``i_trst_n`` alone clears the flag. An Update-DR while the TCK side sees the clock side down is
-dropped without overrun. An access that finished just before
-an ``i_clk`` reset may still be reported done, and that capture or a later one also reports the
-reset.
+be reported by more than one capture. The first capture after power-on reports it if ``i_trst_n``
+has risen before ``i_rst_n``. An ``i_clk`` reset may go unreported if ``i_trst_n`` is low at a
+rising TCK edge after ``i_rst_n`` rises and before the TCK side sees the clock side up. ``i_trst_n``
+alone clears the flag. An Update-DR while the TCK side sees the clock side down is dropped without
+overrun. An access that finished just before an ``i_clk`` reset may still be reported done, and that
+capture or a later one also reports the reset.
 
 Request timing
   Let *u* be the rising TCK edge at which the request level rises, and *r* the first rising

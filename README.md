@@ -1,12 +1,8 @@
 # Passau-LBIST and the Passau scan network
 
 This repository holds two blocks, each usable alone. Passau-LBIST is described first. It is at
-release 1.2, which repairs four faults of release 1.1 and lays the block out again: a TEST_MODE
-clear that met a START's check could hang the block, a clear of IRQ_STATUS.INTERVAL in the first
-cycle in which it reads 1 lost the event, a request assertion fired on legal traffic of the two
-ports, and the SDC timed the clock-gate enables and the TDO paths with weaker budgets than it
-stated. The Passau scan network, its first companion block, has its own section at the end, with
-its own results and known issues.
+release 1.2, laid out on ASAP7 from its release RTL and constraints. The Passau scan network, its
+first companion block, has its own section at the end, with its own results and known issues.
 
 Passau-LBIST is an at-speed logic BIST and scan-compression subsystem for one logic partition of a
 GDDR7 memory controller. It loads 256 scan chains from a 64-bit ring generator through a phase
@@ -271,7 +267,6 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   no-op words and are never dropped.
 * `tdr_hold_reset` cannot tell a kept CYCLES_HI from a cleared one, because the run cycle counter
   never reaches 2^32 in a short run.
-* An `i_clk` reset that overlaps `i_trst_n` may go unreported.
 * A signature whose last strobe came before an abort can appear after ABORTED is set (interface
   specification, Commit point and abort).
 * The unit-test predictors of the clock controller, the sequencer and the register unit were
