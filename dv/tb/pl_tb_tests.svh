@@ -62,18 +62,14 @@ class pl_tb_tests;
       "abort": abort();
       "checker_selftest": checker_selftest();
       default: begin
-        bit corner_known;
-        bit channel_known;
-        bit tdr_known;
-        bit irq_known;
-        bit tm_known;
-        run_corner_test(name, corner_known);
-        if (!corner_known) run_channel_test(name, channel_known);
-        if (!corner_known && !channel_known) run_tdr_test(name, tdr_known);
-        if (!corner_known && !channel_known && !tdr_known) run_irq_test(name, irq_known);
-        if (!corner_known && !channel_known && !tdr_known && !irq_known) run_tm_test(name, tm_known);
-        if (!corner_known && !channel_known && !tdr_known && !irq_known && !tm_known)
-          pl_tb_report::error({"unknown test ", name});
+        // Each group runs a name it knows and leaves known low otherwise
+        bit known;
+        run_corner_test(name, known);
+        if (!known) run_channel_test(name, known);
+        if (!known) run_tdr_test(name, known);
+        if (!known) run_irq_test(name, known);
+        if (!known) run_tm_test(name, known);
+        if (!known) pl_tb_report::error({"unknown test ", name});
       end
     endcase
   endtask

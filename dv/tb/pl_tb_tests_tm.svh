@@ -96,7 +96,7 @@ function void tm_compare_flags(pl_tb_model model, longint unsigned first, longin
     bit [31:0] care = model.status_care(c);
     bit [2:0] want = {status[STAT_DONE], status[STAT_PASS], status[STAT_FAIL]};
     bit [2:0] mask = {care[STAT_DONE], care[STAT_PASS], care[STAT_FAIL]};
-    bit irq = (32'(model.irq_status_at(c - 1)) & env.irq_enable) != 0;
+    bit irq = model.irq_line_at(c, IRQ_W'(env.irq_enable));
     pl_tb_report::checks += 2;
     if ((({seen.done, seen.pass, seen.fail} ^ want) & mask) != 0)
       env.scoreboard.mismatch(
