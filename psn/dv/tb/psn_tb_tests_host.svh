@@ -149,15 +149,18 @@ task automatic test_stream_rate(psn_tb_env env);
   env.sink.ready_percent = 100;
 endtask
 
-// Host reset with words in the ring, an APB access in the first cycle after it, and a flush
-task automatic psn_tb_host_reset(psn_tb_env env, int unsigned cycles, string what);
+// Host reset with words in the ring, an APB access in the first cycle after it, and a flush. The
+// pins can go on for pin_cycles into the reset, which must take none of their words.
+task automatic psn_tb_host_reset(psn_tb_env env, int unsigned cycles, string what,
+                                 int unsigned pin_cycles = 0);
   psn_tb_apb_op op = new(1'b0, HREG_ID);
   longint released;
   env.rst_n = 1'b0;
   env.stream.queue.delete();
-  env.pins.queue.delete();
   env.apb.queue.push_back(op);
-  env.wait_cycles(cycles);
+  if (pin_cycles != 0) env.wait_cycles(pin_cycles);
+  env.pins.queue.delete();
+  env.wait_cycles(cycles - pin_cycles);
   env.rst_n = 1'b1;
   released = env.cycle + 1;
   env.stream.tvalid = 1'b0;
@@ -205,6 +208,123 @@ task automatic test_host_reset(psn_tb_env env);
   psn_tb_host_reset(env, 5, "APB");
   env.apb_write_ok(HREG_CTRL, 32'h100);
   env.wait_flush_done();
+  psn_tb_enumerate(env);
+endtask
+
+// Wait for an APB op one cycle at a time, so that the caller resumes right after its access cycle
+task automatic psn_tb_apb_exact(psn_tb_env env, psn_tb_apb_op op);
+  env.apb.queue.push_back(op);
+  while (!op.done) env.wait_cycles(1);
+  psn_tb_report::check_eq(env.cycle, op.cycle, $sformatf("APB access at 0x%03h ends now", op.addr));
+endtask
+
+// A host register against the model, after checking that the model holds the given value
+task automatic psn_tb_check_host_reg(psn_tb_env env, bit [11:0] addr, bit [31:0] value, string what);
+  bit [31:0] data;
+  bit [31:0] expected = env.model.host.reg_read(env.cycle, addr);
+  psn_tb_report::check_eq(expected, value, {what, " in the model"});
+  env.apb_read_ok(addr, data);
+  psn_tb_report::check_eq(data, expected, what);
+endtask
+
+// The last cycle with i_rst_n high, delay cycles after the cycle whose error event sets err
+function automatic void psn_tb_check_edge(psn_tb_env env, longint event_cycle, int unsigned delay,
+                                          bit [7:0] err, bit irq_high, string what);
+  psn_tb_report::info($sformatf("%s: error event e in cycle %0d, i_rst_n low from cycle %0d", what,
+                                event_cycle, env.cycle + 1));
+  psn_tb_report::check_eq(env.cycle, event_cycle + delay, {what, ": last cycle with i_rst_n high"});
+  psn_tb_report::check(env.last_in.rst_n && !env.model.host.in_rst, {what, ": host running"});
+  psn_tb_report::check_eq(env.model.host.err, err, {what, ": ERR in the model"});
+  psn_tb_report::check_eq(env.model.host.err_event, delay == 0, {what, ": error event pending in the model"});
+  if (delay != 0)
+    psn_tb_report::check(env.model.host.irq_status[IRQ_ERROR], {what, ": error interrupt in the model"});
+  psn_tb_report::check_eq(env.last_out.irq, irq_high, {what, ": o_irq before the reset"});
+endfunction
+
+// No error and no interrupt left after the reset, even with every cause enabled
+task automatic psn_tb_check_error_cleared(psn_tb_env env, string what);
+  int unsigned high = 0;
+  psn_tb_check_host_reg(env, HREG_ERR, 0, {what, ": ERR"});
+  psn_tb_check_host_reg(env, HREG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
+  psn_tb_check_host_reg(env, HREG_IRQ_ENABLE, 0, {what, ": IRQ_ENABLE"});
+  psn_tb_check_host_reg(env, HREG_FIFO_STATUS, 0, {what, ": FIFO_STATUS"});
+  env.apb_write_ok(HREG_IRQ_ENABLE, 32'hF);
+  repeat (20) begin
+    env.wait_cycles(1);
+    if (env.last_out.irq) high++;
+  end
+  psn_tb_report::check_eq(high, 0, {what, ": cycles with o_irq high, every cause enabled"});
+  psn_tb_check_host_reg(env, HREG_IRQ_STATUS, 0, {what, ": IRQ_STATUS, every cause enabled"});
+  env.apb_write_ok(HREG_IRQ_ENABLE, 32'h0);
+endtask
+
+// TX_OVERFLOW in cycle e, the access cycle of the refused write, and i_rst_n low from e + 1 + delay
+task automatic psn_tb_overflow_reset(psn_tb_env env, int unsigned delay, bit irq_on);
+  string what = $sformatf("TX_OVERFLOW, i_rst_n low from e + %0d", delay + 1);
+  psn_tb_apb_op write = new(1'b1, HREG_TX_DATA, 32'h5A);
+  psn_tb_apb_op read = new(1'b0, HREG_IRQ_STATUS);
+  if (irq_on) env.apb_write_ok(HREG_IRQ_ENABLE, 32'hF);
+
+  // The pins are active, so the TX FIFO does not drain
+  for (int i = 0; i < int'(TX_DEPTH); i++) env.apb_write_ok(HREG_TX_DATA, i);
+  psn_tb_check_host_reg(env, HREG_FIFO_STATUS, TX_DEPTH << 16, {what, ": TX FIFO full"});
+
+  // With a delay of 2, an IRQ_STATUS read follows at once and takes the last cycle before the reset
+  if (delay == 2) begin
+    env.apb.queue.push_back(write);
+    psn_tb_apb_exact(env, read);
+    psn_tb_report::check_eq(read.rdata, 32'h2, {what, ": IRQ_STATUS before the reset"});
+  end else begin
+    psn_tb_apb_exact(env, write);
+    env.wait_cycles(delay);
+  end
+  psn_tb_report::check(write.slverr, {what, ": write to the full TX FIFO refused"});
+  psn_tb_check_edge(env, write.cycle, delay, 8'h80, irq_on && delay == 2, what);
+  psn_tb_host_reset(env, 4, what);
+  psn_tb_check_error_cleared(env, what);
+endtask
+
+// Pin words dropped while the stream is active, the last one in cycle e, and i_rst_n low from
+// e + 1 + delay
+task automatic psn_tb_ignored_reset(psn_tb_env env, int unsigned delay, bit irq_on);
+  string what = $sformatf("PIN_IGNORED, i_rst_n low from e + %0d", delay + 1);
+  longint first = env.pins.sent;
+  longint drop;
+  env.set_source(SRC_STREAM);
+  if (irq_on) env.apb_write_ok(HREG_IRQ_ENABLE, 32'hF);
+
+  // Without a delay the pins run on through the reset
+  if (delay == 0) begin
+    env.pins.push_frame(psn_tb_plain_load(env, 40));
+    while (env.pins.sent < first + 20) env.wait_cycles(1);
+    drop = env.cycle;
+    psn_tb_report::check(env.last_in.tp.vld, {what, ": pin word in the last cycle before the reset"});
+    psn_tb_check_edge(env, drop, 0, 8'h40, irq_on, what);
+    psn_tb_host_reset(env, 4, what, 3);
+  end else begin
+    // One word, so that the read below sees the bit in the first cycle it can be set
+    psn_tb_apb_op read = new(1'b0, (delay == 1) ? HREG_ERR : HREG_IRQ_STATUS);
+    psn_frame_t word;
+    word.push_back('{1'b1, 1'b1, 32'h1});
+    env.pins.push_frame(word);
+    while (env.pins.busy()) env.wait_cycles(1);
+
+    // The word is on i_tp in the next cycle and dropped in the one after
+    drop = env.pins.last_sent + 1;
+    env.wait_cycles(delay - 1);
+    psn_tb_apb_exact(env, read);
+    psn_tb_report::check_eq(read.rdata, (delay == 1) ? 32'h40 : 32'h2,
+                            {what, (delay == 1) ? ": ERR" : ": IRQ_STATUS", " before the reset"});
+    psn_tb_check_edge(env, drop, delay, 8'h40, irq_on && delay == 2, what);
+    psn_tb_host_reset(env, 4, what);
+  end
+  psn_tb_check_error_cleared(env, what);
+endtask
+
+// Host error events in the last cycles before a host reset, which must leave no error behind
+task automatic test_reset_error_irq(psn_tb_env env);
+  for (int delay = 0; delay < 3; delay++) psn_tb_overflow_reset(env, delay, delay == 2);
+  for (int delay = 0; delay < 3; delay++) psn_tb_ignored_reset(env, delay, delay == 0);
   psn_tb_enumerate(env);
 endtask
 

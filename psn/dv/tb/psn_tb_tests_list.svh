@@ -112,6 +112,7 @@ task automatic psn_tb_run_test(psn_tb_env env, string name);
     "apb_long_load": test_apb_long_load(env);
     "stream_rate": test_stream_rate(env);
     "host_reset": test_host_reset(env);
+    "reset_error_irq": test_reset_error_irq(env);
     "node_reset": test_node_reset(env);
     "first_access": test_first_access(env);
     "ring_max_latency", "ring_over_latency": test_ring_latency(env);
