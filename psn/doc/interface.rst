@@ -780,7 +780,9 @@ been written since reset reads 0, in the window and for the controller's own che
 causes them is admitted, ``PIN_IGNORED`` from the cycle in which the dropped word would have been
 admitted, and ``TX_OVERFLOW`` from the cycle after the refused write. An ``ERR`` bit set in the
 same cycle as its clear stays set. ``IRQ_STATUS`` bit 1 is an event of its own and can be cleared
-while ``ERR`` bits stay set.
+while ``ERR`` bits stay set. ``ERR``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` reset to 0, and a reset
+also drops an error event of the cycle before it, so ``IRQ_STATUS`` bit 1 is not raised after the
+reset.
 
 Repair controller
 -----------------
