@@ -157,7 +157,7 @@ requirements are given as written there.
 | layout size, same run | | 33,984 cells, 4,973.9 um2 in a 16,545.2 um2 core (30.1%) | `make pnr-report` |
 | worst setup slack per unit in the routed layout, WC | | clock controller +840.6 ps, registers +1,183.3 ps, sequencer +1,861.1 ps, mask unit +1,928.1 ps, pattern source +1,939.2 ps, compactor +2,340.3 ps, output ports +1,456.5 ps | `make pnr-report` |
 | CPU time of Passau-LBIST's part of the CI run, without formal, on the tree of release 1.1 (before the 18 top-level runs that release 1.2 adds) | at most 120 core-minutes | 104.8 core-minutes: lint 0.4, elab 0.4, test 86.8 (35.3 of it the ten testbench builds), coverage 0.1, mutants 17.1; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; the mutant figure was taken before the two equivalence proofs joined the mutant run, which add about 4.5 core-minutes | `make lint`, `make elab`, `make test`, `make coverage`, `make mutants` |
-| CI run of both blocks, on this tree's code (commit 6768dea, whose later changes touch this README only) | about 30 minutes | 34.7 minutes on 8 cores and 192.2 core-minutes (user and system time of the whole run, Python environment included), from a clean clone with an empty home folder, so with an empty compiler cache, with no other job on the machine; Passau-LBIST's targets ended after 4 s (lint), 8 s (elab), 18.9 min (test), 19.0 min (coverage) and 23.1 min (mutants), the scan network's after 23.2, 23.9, 29.6 and 34.4 min, formal and psn-formal beside them after 9.6 and 13.2 min; 696 passed, 0 failed; over the aim (see Known issues) | `.ci/run` |
+| CI run of both blocks, on this tree's code (commit 6e100f1, whose later changes touch this README only) | about 30 minutes | 30.8 minutes on 8 cores and 182.7 core-minutes (user and system time of the whole run, Python environment included), from a clean clone with an empty home folder, so with an empty compiler cache, with no other job on the machine; 701 passed, 0 failed; just over the aim (see Known issues) | `.ci/run` |
 
 The coverage figures come from the eleven unit tests and these top-level tests of the default
 build: `tdr_resets.1`, `tdr_resets.2`, `chan_masks.1`, `chan_masks.2`, `tdr_coherent.1`,
@@ -224,9 +224,9 @@ Each line is a missed or unmeasured target, a failing test or a weakness, with i
   run's log, which is correct but slower. Calls from outside the make rules (`make unit-demo`,
   the transition-fault script, `make gls-top`, a direct run of the testbench) start Python for
   every call.
-* The CI run of both blocks took 34.7 minutes on 8 cores from an empty compiler cache, against an
-  aim of half an hour. Passau-LBIST's targets end after 23.1 minutes, and the scan network's part
-  (see its known issues) takes the rest.
+* The CI run of both blocks took 30.8 minutes on 8 cores from an empty compiler cache, against an
+  aim of half an hour. The scan network's targets run after Passau-LBIST's, so its part (see its
+  known issues) sets the end of the run.
 * A run that uses the channels must be started through APB, because a START through the test data
   register is served in one of two cycles that the tester cannot see before the first seed beat.
   The block does not refuse such a START (interface specification, Channels).
@@ -365,7 +365,7 @@ mutant table are under `psn/dv/`, and the synthesis setup under `psn/syn/`.
 | `make psn-top-BUILD-NAME.SEED` | one ring test, BUILD being `w16r1`, `w16r0`, `w32r1` or `w32r0` |
 | `make psn-rtop-BUILD-NAME.SEED` | one repair test |
 | `make psn-formal` | the SymbiYosys tasks of `psn/dv/formal/tasks.list` |
-| `make psn-mutants` | the 30 one-line faults of `psn/dv/mutants/mutants.tsv`, each on a copy, against its unit test |
+| `make psn-mutants` | the 31 one-line faults of `psn/dv/mutants/mutants.tsv`, each on a copy, against the test its row names: 30 drawn at random against their unit tests, and M031 (the host's error event flag without its reset) against the ring test `reset_error_irq` |
 | `make psn-synth` | flow synthesis and slow-corner timing of `psn_host_top` and `psn_scan_node` at 400 MHz |
 
 The ring testbench is class-based SystemVerilog with a frame-level reference model that predicts
@@ -385,8 +385,8 @@ end of the first flush after reset. Both were written from the interface specifi
 | formal tasks | all pass | 18 of 18, each at W = 16 and at W = 32: slice transparency, ENUM rule and one pulse per packet (at `N_CH` 8 and 16), the settle rule and the host's no-overflow rule (`MAX_RING_LATENCY` = 12) proved by k-induction, three reach tasks and two cover tasks | `make psn-formal` |
 | worst setup slack of `psn_scan_node` (W = 16, `N_CH` 8) at 400 MHz, slow corner, before placement | no negative slack | +385.8 ps, 8,085 cells, 1,007.3 um2 | `make psn-synth-psn_scan_node` |
 | worst setup slack of `psn_host_top` (W = 16, `REPAIR_EN` on) at 400 MHz, slow corner, before placement | no negative slack | +1,016.5 ps, 140,297 cells, 18,008.8 um2, of which the repair controller is 105,421 cells | `make psn-synth-psn_host_top` |
-| mutants | every one killed, at most 2 waived | 23 of 30 killed, 6 proved equivalent by eqy within the same run (M002, M006, M007, M019, M028, M030), 1 waived as equivalent by reasoning (M003, see Known issues) | `make psn-mutants` |
-| unit, ring and repair tests | all pass | 343 passed, 0 failed: 6 unit tests (the repair controller's at W = 16 and 32, the test clock cell's with the cell at a time unit of 1 ps and of 1 ns), 118 ring tests and 219 repair tests (three seeds each) over the four builds and the wide-map variant | `make psn-test` |
+| mutants | every one killed, at most 2 waived | 24 of 31 killed (M031 by the ring test `reset_error_irq`), 6 proved equivalent by eqy within the same run (M002, M006, M007, M019, M028, M030), 1 waived as equivalent by reasoning (M003, see Known issues) | `make psn-mutants` |
+| unit, ring and repair tests | all pass | 347 passed, 0 failed: 6 unit tests (the repair controller's at W = 16 and 32, the test clock cell's with the cell at a time unit of 1 ps and of 1 ns), 122 ring tests and 219 repair tests (three seeds each) over the four builds and the wide-map variant | `make psn-test` |
 | power-on repair of the reference map | exactly the model's cycle count | every power-on, command, readback and soft repair run of the repair tests ends in the model's cycle, from its command or the end of the first flush; a corrupted image loads no chain | `make psn-test` |
 | CPU time of the scan network's part of the CI run | at most 30 core-minutes | 63.6 core-minutes before the W = 32 proofs, the controller's W = 32 unit test and the new repair tests joined it: lint 0.2, elab 3.9, test 27.7, mutants 27.5, formal 4.3; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; missed (see Known issues) | `make psn-lint`, `make psn-elab`, `make psn-test`, `make psn-mutants`, `make psn-formal` |
 
@@ -419,6 +419,11 @@ end of the first flush after reset. Both were written from the interface specifi
   a node or stage reset that loses words and the flush that follows is not proved.
 * A reset of the host alone, with the nodes running, is tested in the host's unit test, not in the
   ring, whose host and nodes share `i_rst_n`.
+* The ring test `reset_error_irq` places only `TX_OVERFLOW` and `PIN_IGNORED` events in the last
+  cycles before a reset, on one seed. The other error kinds and the `ENUM_DONE`, `REPAIR_DONE` and
+  `REPAIR_ERR` causes are not tried at a reset edge, and in the test the event's cycle rests on the
+  model, with only the refused write's `o_pslverr` or the pin word on `i_tp` to show it at the
+  ports.
 * The ring tests do not exercise the repair controller, and the repair tests tie the scan nodes'
   cores off. The host's unit test with the repair controller covers only a lost ENUM.
 * The repair tests use maps of two chains (and one wide map for the node checks and the buffer
