@@ -244,7 +244,7 @@ psn-formal:
 include $(PSN_DIR)/syn/synth.mk
 
 # One-line RTL faults of the scan network's units, in a table of their own, each applied to a
-# copy and run against its unit's test
+# copy and run against the test its row names
 PSN_MUTANT_TABLE := $(PSN_DIR)/dv/mutants/mutants.tsv
 PSN_MUTANT_UNITS ?= scan_node repair_node clock_cell host repair_ctrl
 PSN_MUTANT_WORK := $(PSN_BUILD)/mutants
