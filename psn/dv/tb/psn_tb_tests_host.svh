@@ -295,9 +295,17 @@ task automatic psn_tb_ignored_reset(psn_tb_env env, int unsigned delay, bit irq_
 
   // Without a delay the pins run on through the reset
   if (delay == 0) begin
+    longint on_pins = -1;
+    longint previous = -1;
     env.pins.push_frame(psn_tb_plain_load(env, 40));
-    while (env.pins.sent < first + 20) env.wait_cycles(1);
-    drop = env.cycle;
+    while (env.pins.sent < first + 20) begin
+      env.wait_cycles(1);
+      previous = on_pins;
+      if (env.last_in.tp.vld) on_pins = env.cycle;
+    end
+
+    // The word on i_tp in the cycle before is the one dropped now
+    drop = previous + 1;
     psn_tb_report::check(env.last_in.tp.vld, {what, ": pin word in the last cycle before the reset"});
     psn_tb_check_edge(env, drop, 0, 8'h40, irq_on, what);
     psn_tb_host_reset(env, 4, what, 3);
@@ -309,7 +317,7 @@ task automatic psn_tb_ignored_reset(psn_tb_env env, int unsigned delay, bit irq_
     env.pins.push_frame(word);
     while (env.pins.busy()) env.wait_cycles(1);
 
-    // The word is on i_tp in the next cycle and dropped in the one after
+    // The word is on i_tp in cycle last_sent and dropped in the one after
     drop = env.pins.last_sent + 1;
     env.wait_cycles(delay - 1);
     psn_tb_apb_exact(env, read);
