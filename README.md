@@ -157,7 +157,7 @@ requirements are given as written there.
 | layout size, same run | | 33,984 cells, 4,973.9 um2 in a 16,545.2 um2 core (30.1%) | `make pnr-report` |
 | worst setup slack per unit in the routed layout, WC | | clock controller +840.6 ps, registers +1,183.3 ps, sequencer +1,861.1 ps, mask unit +1,928.1 ps, pattern source +1,939.2 ps, compactor +2,340.3 ps, output ports +1,456.5 ps | `make pnr-report` |
 | CPU time of Passau-LBIST's part of the CI run, without formal, on the tree of release 1.1 (before the 18 top-level runs that release 1.2 adds) | at most 120 core-minutes | 104.8 core-minutes: lint 0.4, elab 0.4, test 86.8 (35.3 of it the ten testbench builds), coverage 0.1, mutants 17.1; each target alone on an empty build folder and an empty compiler cache, two jobs, on a shared 8-core machine; the mutant figure was taken before the two equivalence proofs joined the mutant run, which add about 4.5 core-minutes | `make lint`, `make elab`, `make test`, `make coverage`, `make mutants` |
-| CI run of both blocks, on this tree's code (commit 6e100f1, whose later changes touch this README and a comment in `psn/psn.mk` only) | about 30 minutes | 30.8 minutes on 8 cores and 182.7 core-minutes (user and system time of the whole run, Python environment included), from a clean clone with an empty home folder, so with an empty compiler cache, with no other job on the machine; 701 passed, 0 failed; just over the aim (see Known issues) | `.ci/run` |
+| CI run of both blocks, on commit 6e100f1 (later changes touch this README, a comment in `psn/psn.mk` and one check of the ring test `reset_error_irq`, which passes on its own on all four builds) | about 30 minutes | 30.8 minutes on 8 cores and 182.7 core-minutes (user and system time of the whole run, Python environment included), from a clean clone with an empty home folder, so with an empty compiler cache, with no other job on the machine; 701 passed, 0 failed; just over the aim (see Known issues) | `.ci/run` |
 
 The coverage figures come from the eleven unit tests and these top-level tests of the default
 build: `tdr_resets.1`, `tdr_resets.2`, `chan_masks.1`, `chan_masks.2`, `tdr_coherent.1`,
